@@ -1,0 +1,81 @@
+# Ralstonite-FAB build and check targets, run from the repository root
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+T ?=
+PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
+MODELS := $(wildcard dv/model/*.m)
+BUILD := build
+
+.PHONY: all ci lint lint-top lint-lib test elab model mutants mutants-ci synth pnr clean
+
+all: ci
+
+ci: lint test elab mutants-ci
+
+# lint
+
+lint: lint-top lint-lib
+
+lint-top:
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/rsf.f --top-module rsf_top
+	slang -q -Werror -f rtl/rsf.f --top rsf_top
+
+lint-lib:
+	@set -e; for top in $(PRIMITIVES); do \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/lib.f --top-module $$top; \
+	  slang -q -Werror -f rtl/lib.f --top $$top; \
+	done
+
+# simulation
+
+test:
+	scripts/run_tests.sh $(T)
+
+# structural checks on the elaborated design
+
+elab:
+	mkdir -p $(BUILD)/elab
+	timeout 600 yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# protocol models, outside CI
+
+model:
+	@test -n "$(MODELS)" || { echo "no models in dv/model"; exit 1; }
+	@set -e; mkdir -p $(BUILD)/model; for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  echo "model $$name"; \
+	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 \
+	    || { tail -30 $(BUILD)/model/$$name.log; echo "model $$name failed or timed out"; exit 1; }; \
+	  tail -5 $(BUILD)/model/$$name.log; \
+	done
+
+# deliberate one-line faults
+
+mutants:
+	scripts/mutants.sh
+
+mutants-ci:
+	scripts/mutants.sh --ci
+
+# synthesis and timing at the slow corner, outside CI
+
+synth:
+	mkdir -p $(BUILD)/synth
+	yosys -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+	sta -no_splash -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
+
+# stock OpenROAD flow, outside CI
+
+PNR_DIR ?= $(BUILD)/pnr
+
+pnr:
+	mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+clean:
+	rm -rf $(BUILD)

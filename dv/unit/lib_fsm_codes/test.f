@@ -1,0 +1,2 @@
++incdir+rtl/include
+dv/unit/lib_fsm_codes/tb_lib_fsm_codes.sv

@@ -1,0 +1,2 @@
+-f rtl/lib.f
+dv/unit/lib_preg/tb_lib_preg.sv

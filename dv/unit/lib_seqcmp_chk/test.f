@@ -1,0 +1,2 @@
+-f rtl/lib.f
+dv/unit/lib_seqcmp_chk/tb_lib_seqcmp_chk.sv

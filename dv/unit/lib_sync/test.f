@@ -1,0 +1,2 @@
+-f rtl/lib.f
+dv/unit/lib_sync/tb_lib_sync.sv

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers for the shipped RTL, each with its reason

@@ -1,0 +1,19 @@
+# 64 MHz, separate minimum and maximum delays on every data port
+set clock_port clk
+set clock_period 15.625
+set input_max [expr {$clock_period * 0.30}]
+set input_min [expr {$clock_period * 0.05}]
+set output_max [expr {$clock_period * 0.30}]
+set output_min [expr {$clock_period * 0.05}]
+
+create_clock -name clk -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty 0.25 [get_clocks clk]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# rst_n is asynchronous at the flops and released through the reset synchronizer
+set_false_path -from [get_ports rst_n]

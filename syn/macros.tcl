@@ -1,0 +1,8 @@
+# SRAM macros the RAM wrappers can map to
+set rsf_macros {
+  RM_IHPSG13_1P_2048x64_c2_bm_bist
+  RM_IHPSG13_1P_512x64_c2_bm_bist
+  RM_IHPSG13_1P_4096x16_c3_bm_bist
+  RM_IHPSG13_1P_4096x8_c3_bm_bist
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+}
