@@ -69,6 +69,22 @@ synth:
 	yosys -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
 	sta -no_splash -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
 
+# stuck-at coverage of the checked primitives, outside CI
+
+# kyupy 0.0.6 needs Python 3.12 or newer, and python3 on PATH can be older.
+FAULTSIM_PYTHON ?= /usr/bin/python3.13
+FAULTSIM_VENV := $(BUILD)/faultsim/venv
+
+.PHONY: faultsim
+
+faultsim:
+	mkdir -p $(BUILD)/faultsim
+	$(FAULTSIM_VENV)/bin/python -c 'import kyupy' 2>/dev/null || { \
+	  $(FAULTSIM_PYTHON) -m venv $(FAULTSIM_VENV) && \
+	  $(FAULTSIM_VENV)/bin/pip install -q kyupy==0.0.6; }
+	yosys -q -l $(BUILD)/faultsim/yosys.log -c syn/faultsim.tcl
+	$(FAULTSIM_VENV)/bin/python scripts/faultsim.py
+
 # stock OpenROAD flow, outside CI
 
 PNR_DIR ?= $(BUILD)/pnr

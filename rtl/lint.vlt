@@ -1,2 +1,5 @@
 `verilator_config
 // Lint waivers for the shipped RTL, each with its reason
+
+// The include files hold constants for every unit, and each unit uses only a few
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*"

@@ -23,7 +23,7 @@ run_one() {
   fi
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wall -j 2 ${EXTRA_VERILATOR_FLAGS:-} \
-      --top-module "tb_$name" dv/verilator_tb.vlt -f "$folder/test.f" \
+      --top-module "tb_$name" rtl/lint.vlt dv/verilator_tb.vlt -f "$folder/test.f" \
       -Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
     echo "BUILD" > "$dir/result"
     return
