@@ -1,0 +1,33 @@
+// Bank of wrapping statistics counters, cleared by software
+module rsf_csr_cnt #(
+    parameter integer NUM   = 32,
+    parameter integer CNT_W = 32
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire [      NUM-1:0] event_in,
+    input  wire [      NUM-1:0] clear,
+    output wire [NUM*CNT_W-1:0] count
+);
+
+  // A clear and an event in the same cycle leave a count of one.
+  genvar index;
+  generate
+    for (index = 0; index < NUM; index = index + 1) begin : g_counter
+      reg [CNT_W-1:0] count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CNT_W{1'b0}};
+        end else if (clear[index]) begin
+          count_q <= {{(CNT_W - 1) {1'b0}}, event_in[index]};
+        end else if (event_in[index]) begin
+          count_q <= count_q + 1'b1;
+        end
+      end
+
+      assign count[index*CNT_W+:CNT_W] = count_q;
+    end
+  endgenerate
+
+endmodule

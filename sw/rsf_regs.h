@@ -1,0 +1,231 @@
+/* Ralstonite-FAB register map for software, byte offsets from the APB base */
+#ifndef RSF_REGS_H
+#define RSF_REGS_H
+
+#define RSF_ID_VALUE 0x52534601u
+
+/* Identification and control */
+#define RSF_REG_ID 0x0000u
+#define RSF_REG_CTRL 0x0004u
+#define RSF_REG_EP_ID 0x0008u
+#define RSF_REG_STATUS 0x000Cu
+#define RSF_REG_COMMIT 0x0010u
+
+/* Shadowed modes, applied at the superframe boundary after a commit */
+#define RSF_REG_PLANE_MASK 0x0020u
+#define RSF_REG_EP_COUNT 0x0024u
+#define RSF_REG_CLASS_MODE 0x0028u
+#define RSF_REG_DELAY 0x002Cu
+#define RSF_REG_ACT_PLANE_MASK 0x0030u
+#define RSF_REG_ACT_EP_COUNT 0x0034u
+#define RSF_REG_ACT_CLASS_MODE 0x0038u
+#define RSF_REG_ACT_DELAY 0x003Cu
+
+/* Direct configuration */
+#define RSF_REG_PEER_EN 0x0040u
+#define RSF_REG_KA_PERIOD 0x0044u
+#define RSF_REG_KA_TIMEOUT 0x0048u
+#define RSF_REG_REFRESH 0x004Cu
+#define RSF_REG_QUIET 0x0050u
+#define RSF_REG_GAP_TIMEOUT 0x0054u
+#define RSF_REG_SCHED_TIMEOUT 0x0058u
+#define RSF_REG_SCHED_PART 0x005Cu
+#define RSF_REG_QUANTUM 0x0060u
+#define RSF_REG_DRAIN_RATE 0x0064u
+#define RSF_REG_VOQ_CAP 0x0068u
+#define RSF_REG_TV_PERIOD 0x006Cu
+
+/* Timebase */
+#define RSF_REG_TB_LOAD_LO 0x0080u
+#define RSF_REG_TB_LOAD_HI 0x0084u
+#define RSF_REG_TB_CTRL 0x0088u
+#define RSF_REG_TB_NOW_LO 0x008Cu
+#define RSF_REG_TB_NOW_HI 0x0090u
+
+/* Calendar control */
+#define RSF_REG_CAL_CTRL 0x0094u
+#define RSF_REG_CAL_STATUS 0x0098u
+
+/* Interrupts and faults */
+#define RSF_REG_INT_STATUS 0x00A0u
+#define RSF_REG_INT_ENABLE 0x00A4u
+#define RSF_REG_FAULT_STATUS_LO 0x00A8u
+#define RSF_REG_FAULT_STATUS_HI 0x00ACu
+
+/* Drop counters, one word per reason */
+#define RSF_REG_DROP_BASE 0x0100u
+#define RSF_REG_DROP(reason) (RSF_REG_DROP_BASE + 4u * (reason))
+
+/* Traffic counters */
+#define RSF_REG_TX_CELLS_BASE 0x0200u
+#define RSF_REG_RX_CELLS_BASE 0x0210u
+#define RSF_REG_TX_CELLS(plane) (RSF_REG_TX_CELLS_BASE + 4u * (plane))
+#define RSF_REG_RX_CELLS(plane) (RSF_REG_RX_CELLS_BASE + 4u * (plane))
+#define RSF_REG_TX_CTRL 0x0220u
+#define RSF_REG_RX_CTRL 0x0224u
+#define RSF_REG_ECC_CORR 0x0228u
+#define RSF_REG_RESYNC_CNT 0x022Cu
+#define RSF_REG_PKTS_IN 0x0230u
+#define RSF_REG_PKTS_OUT 0x0234u
+
+/* Calendar shadow bank, one word per entry */
+#define RSF_REG_CAL_BASE 0x4000u
+#define RSF_REG_CAL(plane, slot) (RSF_REG_CAL_BASE + 4u * ((plane) * 1024u + (slot)))
+#define RSF_CAL_ENTRY_W 8u
+
+/* CTRL */
+#define RSF_CTRL_ENABLE_SHIFT 0u
+#define RSF_CTRL_ENABLE_MASK 0x00000001u
+#define RSF_CTRL_FAIL_SILENT_SHIFT 1u
+#define RSF_CTRL_FAIL_SILENT_MASK 0x00000002u
+
+/* STATUS */
+#define RSF_STATUS_LOCKED_SHIFT 0u
+#define RSF_STATUS_LOCKED_MASK 0x00000001u
+#define RSF_STATUS_QUIET_SHIFT 1u
+#define RSF_STATUS_QUIET_MASK 0x00000002u
+#define RSF_STATUS_FAULT_SHIFT 2u
+#define RSF_STATUS_FAULT_MASK 0x00000004u
+#define RSF_STATUS_COMMIT_PEND_SHIFT 3u
+#define RSF_STATUS_COMMIT_PEND_MASK 0x00000008u
+#define RSF_STATUS_PLANE_UP_SHIFT 4u
+#define RSF_STATUS_PLANE_UP_MASK 0x000000F0u
+#define RSF_STATUS_PLANE_ACT_SHIFT 8u
+#define RSF_STATUS_PLANE_ACT_MASK 0x00000F00u
+
+/* COMMIT, TB_CTRL, CAL_CTRL and CAL_STATUS */
+#define RSF_COMMIT_GO_SHIFT 0u
+#define RSF_COMMIT_GO_MASK 0x00000001u
+#define RSF_TB_CTRL_ARM_SHIFT 0u
+#define RSF_TB_CTRL_ARM_MASK 0x00000001u
+#define RSF_CAL_CTRL_ARM_SHIFT 0u
+#define RSF_CAL_CTRL_ARM_MASK 0x00000001u
+#define RSF_CAL_STATUS_BANK_SHIFT 0u
+#define RSF_CAL_STATUS_BANK_MASK 0x00000001u
+
+/* Register field widths */
+#define RSF_EP_ID_MASK 0x0000000Fu
+#define RSF_PLANE_MASK_MASK 0x0000000Fu
+#define RSF_EP_COUNT_MASK 0x0000001Fu
+#define RSF_CLASS_MODE_MASK 0x000000FFu
+#define RSF_CLASS_MODE_SHIFT(cls) (2u * (cls))
+#define RSF_DELAY_MASK 0x00001FFFu
+#define RSF_DELAY_MIN 256u
+#define RSF_DELAY_MAX 4096u
+#define RSF_PEER_EN_MASK 0x0000FFFFu
+#define RSF_TMO_MASK 0x0000FFFFu
+#define RSF_SCHED_PART_MASK 0x000001FFu
+#define RSF_SCHED_PART_MAX 384u
+#define RSF_QUANTUM_SHIFT(cls) (8u * (cls))
+#define RSF_QUANTUM_FIELD_MASK 0x000000FFu
+#define RSF_VOQ_CAP_MASK 0x00000FFFu
+#define RSF_TB_LOAD_HI_MASK 0x0000FFFFu
+#define RSF_TB_NOW_HI_MASK 0x0000FFFFu
+#define RSF_FAULT_STATUS_HI_MASK 0x00FFFFFFu
+
+/* Service modes in CLASS_MODE */
+#define RSF_MODE_BE 0u
+#define RSF_MODE_GC 1u
+#define RSF_MODE_SCHED 2u
+
+/* Calendar entry */
+#define RSF_CAL_DST_SHIFT 0u
+#define RSF_CAL_DST_MASK 0x0000000Fu
+#define RSF_CAL_CLASS_SHIFT 4u
+#define RSF_CAL_CLASS_MASK 0x00000030u
+#define RSF_CAL_VALID_SHIFT 6u
+#define RSF_CAL_VALID_MASK 0x00000040u
+#define RSF_CAL_PARITY_SHIFT 7u
+#define RSF_CAL_PARITY_MASK 0x00000080u
+
+/* INT_STATUS and INT_ENABLE */
+#define RSF_INT_DROP 0u
+#define RSF_INT_ECC_CORR 1u
+#define RSF_INT_LINK_CRC 2u
+#define RSF_INT_PLANE_DOWN 3u
+#define RSF_INT_PLANE_UP 4u
+#define RSF_INT_PULSE_OFFGRID 5u
+#define RSF_INT_PULSE_MISSING 6u
+#define RSF_INT_LOCKED 7u
+#define RSF_INT_CAL_SWAPPED 8u
+#define RSF_INT_PEER_RESTART 9u
+#define RSF_INT_FAULT 10u
+#define RSF_INT_W 11u
+#define RSF_INT_MASK 0x000007FFu
+
+/* Drop reasons, the index of each drop counter */
+#define RSF_DROP_ING_RUNT 0u
+#define RSF_DROP_ING_GIANT 1u
+#define RSF_DROP_ING_TKEEP 2u
+#define RSF_DROP_ING_DEST 3u
+#define RSF_DROP_ING_SCHED_CAP 4u
+#define RSF_DROP_ING_SCHED_UNLOCKED 5u
+#define RSF_DROP_ING_UNCORR 6u
+#define RSF_DROP_ING_FLUSH 7u
+#define RSF_DROP_RX_HDR_CRC 8u
+#define RSF_DROP_RX_CTL_CRC 9u
+#define RSF_DROP_RX_MISROUTE 10u
+#define RSF_DROP_RX_SRC_DISABLED 11u
+#define RSF_DROP_CTL_STALE 12u
+#define RSF_DROP_TX_SCHED_MISS 13u
+#define RSF_DROP_ROB_UNSYNCED 14u
+#define RSF_DROP_ROB_WINDOW 15u
+#define RSF_DROP_ROB_DUPLICATE 16u
+#define RSF_DROP_ROB_RESYNC 17u
+#define RSF_DROP_SCHED_LATE 18u
+#define RSF_DROP_SCHED_CLOSE 19u
+#define RSF_DROP_SCHED_FAR 20u
+#define RSF_DROP_SCHED_PART_FULL 21u
+#define RSF_DROP_SCHED_ORDER 22u
+#define RSF_DROP_SCHED_UNLOCKED 23u
+#define RSF_DROP_SCHED_MISMATCH 24u
+#define RSF_DROP_RSM_GAP 25u
+#define RSF_DROP_RSM_NO_SOP 26u
+#define RSF_DROP_RSM_LENGTH 27u
+#define RSF_DROP_RSM_TOO_LONG 28u
+#define RSF_DROP_RSM_UNCORR 29u
+#define RSF_DROP_RSM_RESYNC 30u
+#define RSF_DROP_RSM_SCHED_BP 31u
+#define RSF_NUM_DROPS 32u
+
+/* FAULT_STATUS: bit (unit * RSF_CHK_W + checker class) of the 56-bit word */
+#define RSF_CHK_PARITY 0u
+#define RSF_CHK_FSM 1u
+#define RSF_CHK_TVEC 2u
+#define RSF_CHK_RELCMP 3u
+#define RSF_CHK_ECC1 4u
+#define RSF_CHK_ECC2 5u
+#define RSF_CHK_CRC 6u
+#define RSF_CHK_W 7u
+#define RSF_CHK_FAULT_MASK 0x0Fu
+#define RSF_UNIT_ING 0u
+#define RSF_UNIT_SPR 1u
+#define RSF_UNIT_CRD 2u
+#define RSF_UNIT_CAL 3u
+#define RSF_UNIT_ROB 4u
+#define RSF_UNIT_RSM 5u
+#define RSF_UNIT_SM 6u
+#define RSF_UNIT_CSR 7u
+#define RSF_NUM_UNITS 8u
+#define RSF_FAULT_BIT(unit, chk) ((unit) * RSF_CHK_W + (chk))
+
+/* Reset values */
+#define RSF_DEF_CTRL 0x00000002u
+#define RSF_DEF_PLANE_MASK 0xFu
+#define RSF_DEF_EP_COUNT 16u
+#define RSF_DEF_CLASS_MODE 0x05u
+#define RSF_DEF_DELAY 1024u
+#define RSF_DEF_PEER_EN 0xFFFFu
+#define RSF_DEF_KA_PERIOD 256u
+#define RSF_DEF_KA_TIMEOUT 1024u
+#define RSF_DEF_REFRESH 2048u
+#define RSF_DEF_QUIET 1024u
+#define RSF_DEF_GAP_TIMEOUT 512u
+#define RSF_DEF_SCHED_TIMEOUT 4096u
+#define RSF_DEF_SCHED_PART 128u
+#define RSF_DEF_QUANTUM 0x08081010u
+#define RSF_DEF_DRAIN_RATE 256u
+#define RSF_DEF_VOQ_CAP 256u
+#define RSF_DEF_TV_PERIOD 1024u
+
+#endif
