@@ -1,0 +1,1386 @@
+======================================
+Ralstonite-FAB interface specification
+======================================
+
+Ralstonite-FAB connects one host card to a cell fabric of up to 16 endpoints
+and four switch planes. Host packets enter on a 128-bit AXI4-Stream port, are
+cut into 64-byte cells, queued per destination and class in 64 virtual output
+queues, and sprayed over the active planes. The destination puts the cells
+back in order, reassembles the packets and delivers them on its own 128-bit
+AXI4-Stream port. Guaranteed-credit (GC) and best-effort (BE) classes are
+lossless and run a credit loop per flow. A class in scheduled mode is sent in
+calendar slots and leaves the destination exactly D cycles after it was
+stamped.
+
+Everything here is seen at the ports of ``rsf_top`` and at the APB registers.
+The block has one clock (``clk``, 64 MHz) and one asynchronous active-low
+reset (``rst_n``).
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 64 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, deasserted through a two-flop synchronizer
+   * - ``s_axis_tdata``
+     - in
+     - 128
+     - Host ingress data, byte 0 of the beat at bits 7:0
+   * - ``s_axis_tkeep``
+     - in
+     - 16
+     - Byte enables
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``s_axis_tdest``
+     - in
+     - 4
+     - Destination endpoint
+   * - ``s_axis_tuser``
+     - in
+     - 2
+     - Class 0 to 3
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Beat accepted when ``tvalid`` and ``tready`` are both high
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - Host egress data
+   * - ``m_axis_tkeep``
+     - out
+     - 16
+     - Byte enables, all ones except on the last beat of a packet
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a packet or of an aborted scheduled packet
+   * - ``m_axis_tid``
+     - out
+     - 4
+     - Source endpoint
+   * - ``m_axis_tdest``
+     - out
+     - 2
+     - Class
+   * - ``m_axis_tuser``
+     - out
+     - 3
+     - Bits 1:0 class, bit 2 abort
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Beat valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - Host accepts the beat
+   * - ``pl_tx_data``
+     - out
+     - 128
+     - Plane p transmit data at bits 32p+31:32p
+   * - ``pl_tx_valid``
+     - out
+     - 4
+     - Plane p transmit valid, high for all 18 beats of a cell
+   * - ``pl_tx_credit``
+     - in
+     - 4
+     - One-cycle pulse per link credit returned by plane p
+   * - ``pl_rx_data``
+     - in
+     - 128
+     - Plane p receive data
+   * - ``pl_rx_valid``
+     - in
+     - 4
+     - Plane p receive valid
+   * - ``pl_rx_credit``
+     - out
+     - 4
+     - One-cycle pulse per receive buffer entry freed on plane p
+   * - ``sf_pulse``
+     - in
+     - 1
+     - Superframe pulse, asynchronous, at least 3 cycles high
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``latent_fault``
+     - in
+     - 1
+     - Latent-fault test, corrupts every checksum generator while high
+   * - ``fault``
+     - out
+     - 1
+     - Safety fault, sticky until reset
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled status bit is set
+
+Reset and enable
+================
+
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
+``pl_tx_valid``, ``pl_rx_credit``, ``pready``, ``irq`` and ``fault`` are low.
+Every register takes its reset value. After reset the block is disabled until
+software sets ``CTRL.ENABLE``. While disabled, no port accepts a transfer:
+``s_axis_tready`` is low, nothing is sent on any plane, and no receive credit
+is returned. The APB port works in every state except reset, and an access in
+the first cycle after reset is answered normally.
+
+When ``CTRL.ENABLE`` goes high, each plane receiver returns four credits (four
+one-cycle pulses on ``pl_rx_credit[p]``) and the endpoint starts its quiet
+period (`Restart announcements`_). Clearing ``CTRL.ENABLE`` while traffic runs
+behaves as a reset of the endpoint seen from its peers, except that registers
+and counters keep their values.
+
+Plane links
+===========
+
+A cell is 18 beats of 32 bits with ``pl_tx_valid[p]`` high for all 18. Beat 0
+carries header bits 63:32, beat 1 header bits 31:0, and beats 2 to 17 carry
+payload bits 32i+31:32i for i = 0 to 15. Payload byte k is at bits 8k+7:8k,
+so payload byte 0 goes first, in bits 7:0 of beat 2. Cells on one plane may
+follow each other back to back.
+
+Link credits
+------------
+
+The transmitter keeps one credit count per plane. It starts a cell only when
+the count is non-zero, decrements it when beat 0 goes out and increments it on
+every ``pl_tx_credit[p]`` pulse. The count saturates at 4. The receiver has a
+four-cell buffer per plane and pulses ``pl_rx_credit[p]`` once for every cell
+that leaves the buffer, whether it was delivered or dropped.
+
+Link restart
+------------
+
+A plane goes down when nothing has been received on it for ``KA_TIMEOUT``
+cycles, or when its transmitter has waited that long for a link credit. When
+it goes down, the transmitter clears its credit count and the receiver
+flushes its buffer. While the plane stays down, the receiver sends four
+credit pulses again each time its input has been silent for ``KA_TIMEOUT``
+cycles. Because counts saturate, a repeated advertisement is harmless. A cell
+already on the wire is always finished. Only the safety kill (`Faults`_)
+stops a cell in the middle.
+
+Keepalive and plane state
+-------------------------
+
+A transmitter that has not sent a keepalive for ``KA_PERIOD`` cycles sends one
+in the next slot of its plane that carries no scheduled cell, ahead of control
+and credit cells. It does this even when the plane is busy, which keeps a
+plane up under one-way traffic. A keepalive is addressed to the sender
+itself. A down plane comes back after four of its own keepalives have
+returned in a row with consecutive counts. A plane is active when it is up
+and set in the active plane mask.
+
+Cell header
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Content
+   * - 63:60
+     - destination
+     - Endpoint the cell is for
+   * - 59:56
+     - source
+     - Endpoint that sent it
+   * - 55:54
+     - class
+     - Class 0 to 3, 0 in control and keepalive cells
+   * - 53:52
+     - kind
+     - 0 credit data, 1 scheduled data, 2 control, 3 keepalive
+   * - 51:40
+     - sequence
+     - Flow sequence (data), per-peer control sequence (control), 0 (keepalive)
+   * - 39:16
+     - stamp
+     - ``cal_time[23:0]`` of the sender in the cycle beat 0 is on the wire
+   * - 15
+     - SOP
+     - First cell of a packet, 1 in control and keepalive cells
+   * - 14
+     - EOP
+     - Last cell of a packet, 1 in control and keepalive cells
+   * - 13:8
+     - size
+     - On an EOP cell the valid bytes (0 means 64). On a SOP cell that is not
+       EOP, the packet length in cells. Otherwise 0.
+   * - 7:0
+     - CRC-8
+     - Over header bits 63:8
+
+The CRC-8 uses the polynomial 0x07 with initial value 0, no reflection and no
+final XOR. It runs over header bits 63:8, bit 63 first. Credit data cells use
+a sequence counter per flow. Scheduled cells use a separate counter per flow
+that starts at 0 after reset and never touches the credit state.
+
+Receive filter
+--------------
+
+Every received cell is checked in this order, and the first failing check
+decides. The cell is dropped, counted per cell, and its buffer entry credited
+back.
+
+#. CRC-8 bad (``RX_HDR_CRC``).
+#. Control or keepalive cell with a bad CRC-16 (``RX_CTL_CRC``).
+#. Keepalive whose source is not this endpoint, or data or control cell whose
+   destination is not this endpoint (``RX_MISROUTE``).
+#. Data or control cell whose source is not below the active endpoint count or
+   not set in ``PEER_EN`` (``RX_SRC_DISABLED``).
+
+Control and keepalive payloads
+==============================
+
+A control cell carries, for one peer, the requests of this endpoint as a
+source and its grants as a destination, one 64-bit lane per class at payload
+bits 64c+63:64c, and the endpoint fields in lane 4. Bits 495:320 are zero.
+
+.. list-table:: Class lane (bit positions within the lane)
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Content
+   * - 63
+     - ``req_valid``
+     - The request fields are valid
+   * - 62
+     - ``req_sync``
+     - Sync request
+   * - 61:59
+     - ``req_epoch``
+     - The flow's sync epoch
+   * - 58
+     - ``gnt_valid``
+     - The grant fields are valid
+   * - 57
+     - ``gnt_resync``
+     - Resync demand
+   * - 56:54
+     - ``gnt_epoch``
+     - Epoch echoed from the request being answered
+   * - 53:48
+     - reserved
+     - Zero
+   * - 47:36
+     - ``backlog``
+     - Cells queued for the flow, including the unsent rest of the packet in
+       progress, saturating at 4,095
+   * - 35:24
+     - ``next_seq``
+     - Sequence number of the flow's next credit cell
+   * - 23:12
+     - ``pkt_end``
+     - ``next_seq`` plus the unsent cells of the packet in progress, or plus
+       the head packet length when no packet is in progress
+   * - 11:0
+     - ``limit``
+     - The window's limit
+
+.. list-table:: Lane 4 (payload bits 319:256)
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Content
+   * - 319
+     - ``restart``
+     - Restart announcement
+   * - 318:315
+     - ``rx_mask``
+     - Planes this endpoint currently receives on (up and in its active mask)
+   * - 314:256
+     - reserved
+     - Zero
+
+A keepalive has kind 3, destination and source equal to the sender, class 0,
+sequence 0, SOP and EOP set, size 0. Its payload bits 1:0 hold the plane index,
+bits 31:16 a keepalive count that increments per keepalive on that plane,
+and the other bits up to 495 are zero.
+
+Control and keepalive cells carry a CRC-16 in payload bits 511:496, with
+``crc[7:0]`` in byte 62 and ``crc[15:8]`` in byte 63. It is CRC-16/CCITT-FALSE
+(polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR) over
+payload bytes 0 to 61, byte 0 first, each byte MSB first.
+
+Credit protocol
+===============
+
+Each GC or BE flow (source, destination, class) runs its own credit loop. The
+source side of a flow is a VOQ (index destination * 4 + class) and the
+destination side is a window (index source * 4 + class). All message fields
+are absolute, so a lost or reordered message is repaired by the next one.
+Sequence numbers are 12 bits and compared modulo 4,096: a is ahead of b when
+(a - b) mod 4,096 lies in 1 to 2,047.
+
+Source
+------
+
+The source keeps ``next_seq``, ``limit``, a synced flag and a 3-bit epoch per
+flow. It starts the head packet of a VOQ only when the flow is synced, the
+quiet period is over and ``(limit - next_seq) mod 4,096`` covers the whole
+packet, and then sends all its cells back to back. Every credit cell it sends,
+including one found uncorrectable and not sent, consumes one sequence number.
+It accepts a grant's ``limit`` only if the grant echoes the flow's current
+epoch and the new limit is ahead of its own by 0 to 2,047.
+
+Destination
+-----------
+
+The destination keeps per window: ``limit``, ``expected``, ``freed`` (every
+sequence before it has left the resequencing memory), the last reported
+``backlog``, ``next_seq`` and ``pkt_end``, a DRR deficit, the applied epoch
+and a synced flag. The reserved space of a window is ``limit - freed``. A
+credit cell is accepted only if its window is synced, ``expected <= seq <
+limit`` and ``seq - freed < 64``, all modulo 4,096. The sum of reserved space
+over all windows never exceeds the credit space, which is 512 cells less
+``SCHED_PART``.
+
+Control sequence
+----------------
+
+Each endpoint keeps one 12-bit control sequence counter per peer. It starts at
+0 at reset and increments for every control cell sent to that peer,
+announcements included. The receiver keeps the newest control sequence it has
+accepted from each peer. A control cell that is not ahead of it is dropped
+whole and counted (``CTL_STALE``). The first control cell after reset, and
+every restart announcement, is accepted and sets the tracked value.
+
+Grant scheduler
+---------------
+
+#. A completion grant is made when ``limit`` is behind ``pkt_end``. It
+   advances ``limit`` past ``pkt_end`` in whole units of 4 cells and may use
+   all the credit space, but only when the new ``limit - freed`` is at most
+   64.
+#. An extra grant of one 4-cell unit is made while ``next_seq + backlog`` is
+   beyond ``limit``, the deficit allows it, ``limit - freed`` stays at most 64
+   and at least 36 cells of credit space stay free after it.
+#. GC windows are served before BE windows. Within a tier the scheduler runs
+   deficit round robin over the windows with demand, adding the class quantum
+   (``QUANTUM``, in cells) at each visit. A completion grant may drive the
+   deficit negative.
+#. Grants are paced by a token bucket that gains ``DRAIN_RATE`` tokens per
+   1,024 cycles, holds at most 64 and spends 4 per grant unit.
+
+The grant scheduler reads and writes the state of a window in one cycle, so
+two grants for one window never overlap.
+
+A control cell to a peer is queued when a completion grant is made, when a
+window's limit has moved 8 or more cells since it was last sent, when a
+source's head packet becomes stuck or its backlog leaves zero, when a sync,
+resync or reclaim is pending, and at least once per ``REFRESH`` cycles for
+every enabled peer. Control cells to one peer are at least 32 cycles apart and
+rotate over the planes in both endpoints' receive masks, one plane after
+another.
+
+Sync epochs
+-----------
+
+A flow that is not synced sends requests with ``req_sync`` set and its epoch,
+and no data. It sends its first sync request only after the packet in
+progress is finished, so the ``next_seq`` it reports is final. The
+destination handles a request as follows, after the control sequence check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Request and window state
+     - Action
+   * - Sync, window not synced or epoch differs from the applied epoch
+     - Apply the sync (below)
+   * - Sync, same epoch as applied
+     - Treat as a normal request
+   * - Normal, window not synced
+     - Reply with ``gnt_resync``, echoing the request's epoch
+   * - Normal, ``next_seq`` ahead of ``limit``
+     - Reply with ``gnt_resync``, echoing the request's epoch
+   * - Normal, otherwise
+     - Record ``backlog``, ``next_seq`` and ``pkt_end``. A ``next_seq``
+       behind ``freed`` is normal.
+
+Applying a sync drops every cell the window holds (``ROB_RESYNC`` per cell,
+``RSM_RESYNC`` for an open packet), sets ``expected = freed = limit =
+next_seq``, records the epoch, marks the window synced and queues a grant
+that echoes the epoch. When the window is synced and the request's
+``next_seq`` lies inside ``[freed, limit]``, the sync is deferred instead. The
+window keeps accepting cells, its gap timeout uses the request's ``next_seq``,
+and the sync is applied in the cycle ``freed`` reaches that ``next_seq``, so
+no cell in flight is lost.
+
+A source that receives ``gnt_resync`` with its current epoch while synced
+finishes the packet in progress, sets ``limit = next_seq``, advances its
+epoch and restarts the sync. A resync with another epoch, or one received
+while not synced, is ignored. The source leaves the unsynced state only on a
+grant, without resync, that echoes its current epoch.
+
+Idle credit reclaim
+-------------------
+
+A completion grant that waits for credit space longer than ``REFRESH`` cycles
+makes the destination reclaim space from idle windows. It sends
+``gnt_resync`` to every synced window of the same tier or lower whose last
+reported ``backlog`` is zero and whose ``limit - freed`` is non-zero. The
+source answers with a sync request, which is deferred until ``freed``
+reaches its ``next_seq``. The window then holds no reserved space, and the
+waiting packet is granted within about two refresh periods.
+
+Restart announcements
+---------------------
+
+After reset or enable an endpoint spends ``QUIET`` cycles in its quiet
+period. It sends keepalives, and to each enabled peer a restart announcement
+(a control cell with ``restart`` set and no valid lane) on every active plane
+at the start of the period and every 256 cycles after. During the quiet
+period it sends no data, request or grant, and it drops every received data
+and control cell except announcements.
+
+An endpoint that receives an announcement accepts its control sequence as the
+newest from that peer, marks every window from the peer unsynced (dropping
+what they hold), marks every flow toward it unsynced with its epoch advanced,
+resets the peer's receive mask to all planes, and ends the peer's lost state.
+
+``QUIET`` must be at least twice the worst plane latency plus the time of the
+latest announcement that is relied upon. With the defaults (1,024 cycles,
+200-cycle planes) the announcements at 0, 256 and 512 cycles count. The
+design assumes that at least one of them reaches each peer, and it gives no
+guarantee if every copy on every plane is lost.
+
+Peer loss
+---------
+
+A peer is lost when no control cell from it has been accepted for four
+``REFRESH`` periods. While a peer is lost, every credit packet queued for it
+is dropped whole, as is every credit packet for it that completes at
+ingress (``ING_FLUSH``). Its windows and flows are unsynced, which returns
+their reserved space. A packet for a lost peer never holds
+``s_axis_tready``. The peer stops being lost when a control cell from it is
+accepted.
+
+Timing grid
+===========
+
+The timebase ``cal_time`` is 48 bits and counts cycles. The superframe is
+1,024 slots of 18 cycles (18,432 cycles). Plane p's slot k starts in the cycle
+where the slot counter is k and the phase is 4p. A plane starts at most one
+cell per slot, and the stamp of a cell is ``cal_time[23:0]`` in the cycle its
+beat 0 is on the wire.
+
+``sf_pulse`` passes a two-flop synchronizer and a rising-edge detector, so the
+internal pulse follows the pin by 3 or 4 cycles. The first pulse after enable
+starts the slot counters. At a pulse with ``TB_CTRL.ARM`` set, the timebase
+is loaded with ``TB_LOAD`` in the cycle of the boundary, the endpoint becomes
+locked, and ``ARM`` clears.
+
+Once locked, a pulse captured within one cycle of the expected boundary is on
+the grid: nothing moves and no interrupt is raised. An armed load is applied
+at the expected boundary. A pulse two or more cycles off realigns the slot
+counters and steps the timebase to the pulse, raises ``PULSE_OFFGRID`` and
+keeps the lock. Every release countdown is reloaded from the new timebase in
+the same cycle, and cells whose release time was stepped over are dropped as
+late. A superframe without a pulse raises ``PULSE_MISSING`` and the counters
+run on.
+
+Scheduled release
+-----------------
+
+The first beat of a scheduled cell is presented on ``m_axis`` in exactly the
+cycle where ``cal_time[23:0]`` equals ``(stamp + D) mod 2^24``, with D the
+destination's active delay in the superframe that contains the stamp. Every
+endpoint must be given the same D at the same boundary. The four beats of the
+cell take that cycle and the next three. If the host holds ``m_axis_tready``
+low in the cycle before, so that the first beat cannot be presented on time,
+the cell is dropped (``RSM_SCHED_BP``) and later cells keep their cycles.
+
+A scheduled cell arriving at the destination is dropped and counted if:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Condition at arrival
+     - Counter
+   * - Endpoint not locked
+     - ``SCHED_UNLOCKED``
+   * - Release time already passed
+     - ``SCHED_LATE``
+   * - Release time less than 8 cycles ahead
+     - ``SCHED_CLOSE``
+   * - Release time more than D + 64 cycles ahead
+     - ``SCHED_FAR``
+   * - Scheduled partition full
+     - ``SCHED_PART_FULL``
+   * - Release time not after that of the plane's last queued cell
+     - ``SCHED_ORDER``
+
+Admissible load
+---------------
+
+A scheduled cell occupies the destination's memory from arrival to release,
+which is at most D cycles. The calendars of all sources must therefore put at
+most ``SCHED_PART`` scheduled cells addressed to one destination into any
+window of D cycles. Traffic above this is dropped as ``SCHED_PART_FULL`` and
+never released late. The calendar must also leave at least one slot free in
+every 8 consecutive slots of a plane, which bounds the keepalive delay to 144
+cycles.
+
+Mode changes
+------------
+
+A class's mode changes at the boundary after a commit, and each VOQ takes the
+new mode at its next packet boundary. A VOQ that changes from GC or BE to
+scheduled is held until its flow has been resynced: it sends a sync request,
+the destination defers it until ``freed`` reaches its ``next_seq`` and then
+answers, so no credit cell of that (source, class) is still at the
+destination when scheduled cells start. A VOQ that changes from scheduled to
+a credit mode is held until its last scheduled stamp + D + 64 cycles has
+passed. This keeps one (source, class) stream on ``m_axis`` to one mode at a
+time, so packets of a stream never interleave or overtake.
+
+Plane selection
+---------------
+
+A peer's receive mask is the ``rx_mask`` of the newest control cell accepted
+from it, all ones until then. Credit cells and scheduled cells go to a peer
+only on planes that are active here and set in its receive mask. A calendar
+slot on a plane the peer cannot receive on is skipped like a slot on a down
+plane. A scheduled cell that was popped for a slot and cannot start in it is
+dropped (``TX_SCHED_MISS``).
+
+Ingress
+=======
+
+A packet is checked at ``tlast`` and dropped whole, counted once, when it is
+shorter than 64 bytes, longer than 2,048 bytes, has a ``tkeep`` that is not
+all ones on a beat other than the last or not contiguous from byte 0 on the
+last beat, or has a destination that is not below the active endpoint count,
+not set in ``PEER_EN`` or equal to ``EP_ID``. The checks are applied in the
+drop counter order. A good packet is appended to its VOQ in one step, so a VOQ
+only ever holds complete packets.
+
+For a credit class, ``s_axis_tready`` is held low while the cell buffer cannot
+take the next cell or the VOQ would pass ``VOQ_CAP`` cells. A scheduled packet
+never holds ``tready``: at the cap, or while the endpoint is not locked, it is
+dropped whole at ``tlast``.
+
+Resequencing and egress
+=======================
+
+A window releases the cell at ``expected`` when it is present and advances
+``expected`` across every present cell that follows. A window that has waited
+``GAP_TIMEOUT`` cycles with a later cell present, or with the reported
+``next_seq`` beyond ``expected``, skips to the next present cell or to that
+``next_seq`` and marks a gap. A cell that arrives in the same cycle as the
+timeout that would skip it is accepted and nothing is skipped.
+
+Reassembly delivers a packet contiguously on ``m_axis`` once it is complete.
+A packet is dropped whole, counted once, when a gap falls inside it, a cell
+comes without a preceding SOP, its EOP disagrees with the length in its SOP
+cell, it runs past 32 cells, any of its cells has an uncorrectable error, or
+its window is resynced. ``freed`` advances only when a cell has been
+delivered or dropped.
+
+Scheduled cells are cut in between packet beats at their exact cycles. A
+scheduled stream that loses a cell (found from its scheduled sequence) closes
+its open packet with a null beat carrying ``tlast`` and abort in the output
+cycles of the first cell after the gap, and discards the rest of that packet.
+A scheduled packet open longer than ``SCHED_TIMEOUT`` cycles is closed the
+same way in a free cycle.
+
+Drop counters
+=============
+
+Every drop reason has a 32-bit counter at ``0x0100 + 4 * index``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 12 40
+
+   * - Index
+     - Offset
+     - Name
+     - Counted per
+     - Reason
+   * - 0
+     - 0x100
+     - ``ING_RUNT``
+     - packet
+     - Shorter than 64 bytes
+   * - 1
+     - 0x104
+     - ``ING_GIANT``
+     - packet
+     - Longer than 2,048 bytes
+   * - 2
+     - 0x108
+     - ``ING_TKEEP``
+     - packet
+     - Bad ``tkeep``
+   * - 3
+     - 0x10C
+     - ``ING_DEST``
+     - packet
+     - Destination not allowed
+   * - 4
+     - 0x110
+     - ``ING_SCHED_CAP``
+     - packet
+     - Scheduled VOQ at its cap
+   * - 5
+     - 0x114
+     - ``ING_SCHED_UNLOCKED``
+     - packet
+     - Scheduled packet while not locked
+   * - 6
+     - 0x118
+     - ``ING_UNCORR``
+     - cell
+     - Uncorrectable cell buffer error, cell not sent
+   * - 7
+     - 0x11C
+     - ``ING_FLUSH``
+     - packet
+     - Packet for a lost peer
+   * - 8
+     - 0x120
+     - ``RX_HDR_CRC``
+     - cell
+     - Header CRC-8 bad
+   * - 9
+     - 0x124
+     - ``RX_CTL_CRC``
+     - cell
+     - Control or keepalive CRC-16 bad
+   * - 10
+     - 0x128
+     - ``RX_MISROUTE``
+     - cell
+     - Not for this endpoint
+   * - 11
+     - 0x12C
+     - ``RX_SRC_DISABLED``
+     - cell
+     - Source disabled or beyond the endpoint count
+   * - 12
+     - 0x130
+     - ``CTL_STALE``
+     - cell
+     - Control cell not newer than the newest accepted
+   * - 13
+     - 0x134
+     - ``TX_SCHED_MISS``
+     - cell
+     - Scheduled cell could not start in its slot
+   * - 14
+     - 0x138
+     - ``ROB_UNSYNCED``
+     - cell
+     - Window not synced
+   * - 15
+     - 0x13C
+     - ``ROB_WINDOW``
+     - cell
+     - Outside the window
+   * - 16
+     - 0x140
+     - ``ROB_DUPLICATE``
+     - cell
+     - Already present
+   * - 17
+     - 0x144
+     - ``ROB_RESYNC``
+     - cell
+     - Held by a window when a sync was applied
+   * - 18
+     - 0x148
+     - ``SCHED_LATE``
+     - cell
+     - Release time passed
+   * - 19
+     - 0x14C
+     - ``SCHED_CLOSE``
+     - cell
+     - Release time too close
+   * - 20
+     - 0x150
+     - ``SCHED_FAR``
+     - cell
+     - Release time too far
+   * - 21
+     - 0x154
+     - ``SCHED_PART_FULL``
+     - cell
+     - Scheduled partition full
+   * - 22
+     - 0x158
+     - ``SCHED_ORDER``
+     - cell
+     - Release time not after the queue tail
+   * - 23
+     - 0x15C
+     - ``SCHED_UNLOCKED``
+     - cell
+     - Scheduled cell while not locked
+   * - 24
+     - 0x160
+     - ``SCHED_MISMATCH``
+     - cell
+     - The two release compares disagreed
+   * - 25
+     - 0x164
+     - ``RSM_GAP``
+     - packet
+     - Gap inside the packet
+   * - 26
+     - 0x168
+     - ``RSM_NO_SOP``
+     - packet
+     - Cells without a SOP
+   * - 27
+     - 0x16C
+     - ``RSM_LENGTH``
+     - packet
+     - EOP disagrees with the SOP length
+   * - 28
+     - 0x170
+     - ``RSM_TOO_LONG``
+     - packet
+     - Past 32 cells
+   * - 29
+     - 0x174
+     - ``RSM_UNCORR``
+     - packet
+     - Uncorrectable resequencing memory error
+   * - 30
+     - 0x178
+     - ``RSM_RESYNC``
+     - packet
+     - Open packet of a resynced window
+   * - 31
+     - 0x17C
+     - ``RSM_SCHED_BP``
+     - cell
+     - Scheduled cell held off its cycle by the host
+
+Cells dropped by reassembly as part of a dropped packet are not counted again
+per cell.
+
+Faults
+======
+
+Every unit reports seven checker classes: parity, FSM, test vector, release
+compare, ECC corrected, ECC uncorrectable and CRC. Parity, FSM, test vector
+and release compare raise ``fault`` no later than 2 cycles after the event.
+The other classes are counted and can raise ``irq`` but are not faults.
+``FAULT_STATUS`` keeps one sticky bit per unit and class, bit ``7 * unit +
+class`` with units in the order ing, spr, crd, cal, rob, rsm, sm, csr. When
+``CTRL.FAIL_SILENT`` is set and ``fault`` rises, ``s_axis_tready``,
+``pl_tx_valid`` and ``m_axis_tvalid`` go low at once and stay low until reset.
+While ``latent_fault`` is high, every parity, SECDED, CRC and test-vector
+checker sees a corrupted checksum and must fire.
+
+Registers
+=========
+
+Registers are 32 bits wide at word-aligned byte offsets. A write must have all
+four ``pstrb`` bits set. A write with other strobes is ignored and answered
+with ``pslverr``, as is any access to an offset with no register. Writes to
+read-only registers are ignored. Every access completes with ``pready`` in
+its access phase, except calendar accesses, which complete within 32 cycles.
+Unused bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 22 8 14 47
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52534601
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000002
+     - 0 ``ENABLE``, 1 ``FAIL_SILENT``
+   * - 0x008
+     - ``EP_ID``
+     - RW
+     - 0
+     - 3:0 own endpoint number. Written only while disabled.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 locked, 1 quiet, 2 fault, 3 commit pending, 7:4 planes up, 11:8
+       planes active
+   * - 0x010
+     - ``COMMIT``
+     - WO
+     - 0
+     - 0: writing 1 sets commit pending
+   * - 0x020
+     - ``PLANE_MASK``
+     - RW
+     - 0xF
+     - 3:0 planes enabled (shadow)
+   * - 0x024
+     - ``EP_COUNT``
+     - RW
+     - 16
+     - 4:0 endpoints in the fabric, 2 to 16 (shadow)
+   * - 0x028
+     - ``CLASS_MODE``
+     - RW
+     - 0x05
+     - 2 bits per class at 2c+1:2c, 0 BE, 1 GC, 2 scheduled (shadow)
+   * - 0x02C
+     - ``DELAY``
+     - RW
+     - 1024
+     - 12:0 D in cycles, 256 to 4,096 (shadow)
+   * - 0x030 to 0x03C
+     - ``ACT_PLANE_MASK``, ``ACT_EP_COUNT``, ``ACT_CLASS_MODE``, ``ACT_DELAY``
+     - RO
+     - as shadow
+     - Active copies, same fields
+   * - 0x040
+     - ``PEER_EN``
+     - RW
+     - 0xFFFF
+     - Bit n enables peer n
+   * - 0x044
+     - ``KA_PERIOD``
+     - RW
+     - 256
+     - 15:0 cycles
+   * - 0x048
+     - ``KA_TIMEOUT``
+     - RW
+     - 1024
+     - 15:0 cycles
+   * - 0x04C
+     - ``REFRESH``
+     - RW
+     - 2048
+     - 15:0 cycles
+   * - 0x050
+     - ``QUIET``
+     - RW
+     - 1024
+     - 15:0 cycles
+   * - 0x054
+     - ``GAP_TIMEOUT``
+     - RW
+     - 512
+     - 15:0 cycles
+   * - 0x058
+     - ``SCHED_TIMEOUT``
+     - RW
+     - 4096
+     - 15:0 cycles
+   * - 0x05C
+     - ``SCHED_PART``
+     - RW
+     - 128
+     - 8:0 cells, at most 384
+   * - 0x060
+     - ``QUANTUM``
+     - RW
+     - 0x08081010
+     - 8 bits per class at 8c+7:8c, cells
+   * - 0x064
+     - ``DRAIN_RATE``
+     - RW
+     - 256
+     - 15:0 cells per 1,024 cycles
+   * - 0x068
+     - ``VOQ_CAP``
+     - RW
+     - 256
+     - 11:0 cells per VOQ
+   * - 0x06C
+     - ``TV_PERIOD``
+     - RW
+     - 1024
+     - 15:0 cycles between test vectors
+   * - 0x080
+     - ``TB_LOAD_LO``
+     - RW
+     - 0
+     - Timebase load value bits 31:0
+   * - 0x084
+     - ``TB_LOAD_HI``
+     - RW
+     - 0
+     - 15:0 timebase load value bits 47:32
+   * - 0x088
+     - ``TB_CTRL``
+     - RW
+     - 0
+     - 0 ``ARM``: write 1 to arm, reads 1 until the load is taken
+   * - 0x08C
+     - ``TB_NOW_LO``
+     - RO
+     - 0
+     - Timebase bits 31:0. Reading it latches bits 47:32 for ``TB_NOW_HI``.
+   * - 0x090
+     - ``TB_NOW_HI``
+     - RO
+     - 0
+     - 15:0 timebase bits 47:32 latched by the last ``TB_NOW_LO`` read
+   * - 0x094
+     - ``CAL_CTRL``
+     - RW
+     - 0
+     - 0 ``ARM``: write 1 to arm a swap, reads 1 until the swap
+   * - 0x098
+     - ``CAL_STATUS``
+     - RO
+     - 0
+     - 0 active bank
+   * - 0x0A0
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Bits 10:0 as listed below
+   * - 0x0A4
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Bits 10:0, ``irq`` is the OR of status and enable
+   * - 0x0A8
+     - ``FAULT_STATUS_LO``
+     - RO
+     - 0
+     - Sticky checker bits 31:0
+   * - 0x0AC
+     - ``FAULT_STATUS_HI``
+     - RO
+     - 0
+     - 23:0 sticky checker bits 55:32
+   * - 0x100 to 0x17C
+     - ``DROP[0..31]``
+     - RW
+     - 0
+     - Drop counters, see `Drop counters`_
+   * - 0x200 + 4p
+     - ``TX_CELLS[p]``
+     - RW
+     - 0
+     - Cells sent on plane p
+   * - 0x210 + 4p
+     - ``RX_CELLS[p]``
+     - RW
+     - 0
+     - Cells received on plane p with a good CRC-8
+   * - 0x220
+     - ``TX_CTRL``
+     - RW
+     - 0
+     - Control cells sent
+   * - 0x224
+     - ``RX_CTRL``
+     - RW
+     - 0
+     - Control cells accepted
+   * - 0x228
+     - ``ECC_CORR``
+     - RW
+     - 0
+     - Corrected single-bit errors
+   * - 0x22C
+     - ``RESYNC_CNT``
+     - RW
+     - 0
+     - Syncs applied as destination
+   * - 0x230
+     - ``PKTS_IN``
+     - RW
+     - 0
+     - Packets appended to a VOQ
+   * - 0x234
+     - ``PKTS_OUT``
+     - RW
+     - 0
+     - Packets delivered on ``m_axis``
+   * - 0x4000 + 4 * (1024p + s)
+     - ``CAL[p][s]``
+     - RW
+     - 0
+     - Shadow calendar entry of plane p, slot s
+
+Counters are 32 bits and wrap. A write sets a counter to the written value.
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``DROP``
+     - Any drop counter increments
+   * - 1
+     - ``ECC_CORR``
+     - A single-bit memory error is corrected
+   * - 2
+     - ``LINK_CRC``
+     - A header or control CRC fails
+   * - 3
+     - ``PLANE_DOWN``
+     - A plane goes down
+   * - 4
+     - ``PLANE_UP``
+     - A plane comes up
+   * - 5
+     - ``PULSE_OFFGRID``
+     - A pulse realigned the grid
+   * - 6
+     - ``PULSE_MISSING``
+     - A superframe ended without a pulse
+   * - 7
+     - ``LOCKED``
+     - A timebase load was taken
+   * - 8
+     - ``CAL_SWAPPED``
+     - The calendar banks swapped
+   * - 9
+     - ``PEER_RESTART``
+     - A restart announcement was accepted
+   * - 10
+     - ``FAULT``
+     - ``fault`` rose
+
+A calendar entry holds the destination in bits 3:0, the class in bits 5:4 and
+a valid bit in bit 6. Bit 7 reads back the stored parity (the XOR of bits 6:0)
+and is ignored on write. Entries address the shadow bank.
+
+Shadow configuration
+--------------------
+
+``PLANE_MASK``, ``EP_COUNT``, ``CLASS_MODE`` and ``DELAY`` are shadows.
+Writing 1 to ``COMMIT`` sets commit pending. At the next superframe boundary
+the active copies take the shadow values, in the cycle after the boundary, and
+commit pending clears. Shadow writes while commit is pending are ignored and
+answered with ``pslverr``.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in the same cycle
+     - Outcome
+   * - APB write to a counter and a counted event
+     - The counter takes the written value plus the event
+   * - ``INT_STATUS`` write-1-to-clear and a new event on that bit
+     - The bit stays set
+   * - ``COMMIT`` write and a superframe boundary
+     - The commit applies at the following boundary
+   * - ``TB_CTRL.ARM`` write and a pulse
+     - The load is taken at the following pulse
+   * - ``CAL_CTRL.ARM`` write and a superframe boundary
+     - The swap happens at the following boundary
+   * - Calendar APB access and the look-ahead read
+     - The look-ahead read goes first, the APB access waits
+   * - Calendar APB access while a swap is armed
+     - Order free: the access lands in whichever bank is shadow when it is
+       performed. Software waits for ``CAL_SWAPPED``.
+   * - Pop and append on one VOQ
+     - Both apply. A VOQ that was empty is not popped in that cycle.
+   * - Two control cells for one peer on different planes
+     - Passed on one per cycle, lower plane first. The control sequence
+       check decides which one counts.
+   * - Sync applied to a window and a cell arriving for it
+     - The sync goes first and the cell is judged against the new window
+   * - Gap timeout and the missing cell arriving
+     - The cell is accepted and nothing is skipped
+   * - Grant received and a credit cell sent on one flow
+     - Both apply
+   * - Realignment and a release countdown reaching zero
+     - The countdown is reloaded from the new timebase first
+   * - Fault kill and a cell on the wire
+     - ``pl_tx_valid`` drops at once and the cell is cut short
+
+Changes from the architecture
+=============================
+
+* A quiet endpoint drops every received cell except announcements, and
+  ``QUIET`` must cover twice the worst plane latency after the latest
+  announcement relied upon. Without this, a message from a peer that had not
+  yet seen the announcement could reach the new life after its quiet period.
+* ``pkt_end`` and ``backlog`` count the unsent rest of the packet in progress.
+* A resync echoes the epoch of the request it answers, and a source acts on it
+  only for its current epoch.
+* A sync for a synced window whose ``next_seq`` lies inside ``[freed,
+  limit]`` is deferred until ``freed`` reaches it. This is used by idle
+  credit reclaim and mode changes.
+* Idle credit reclaim, peer loss, receive masks with rotating control cells,
+  busy-plane keepalives with a free calendar slot in every 8, the one-cycle
+  pulse tolerance with countdown reload, and the mode change hold are new.
+
+Protocol model
+==============
+
+The credit loop is checked with a Murphi model (``dv/model/credit_msgs.m``),
+which ``make model`` runs with rumur. The model has one source flow and one
+window. Each direction holds up to two messages in flight, which may be lost
+or delivered in any order, so it stands for two planes. A data cell can be
+overtaken by one later cell and a control cell by one later control cell.
+Either end can be reset at any time, and the source can lose its peer while
+the flow is synced. At some point faults stop, and from then on nothing is
+lost or reset. After every step we rotate the sequence and control numbers so
+that the sender's own counter is zero, which covers a wrap at every position
+without extra states.
+
+.. list-table:: Sizes
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Quantity
+     - Block
+     - Model
+   * - Sequence numbers
+     - modulo 4,096
+     - modulo 8
+   * - Window
+     - 64 cells
+     - 2 cells
+   * - Grant unit
+     - 4 cells
+     - 1 cell
+   * - Packet
+     - 1 to 32 cells
+     - 1 or 2 cells
+   * - Epoch
+     - 3 bits
+     - 1 bit
+   * - Control sequence
+     - 12 bits
+     - modulo 6
+
+At this size a wrap, a window-full stall, a lost grant, a lost request, a
+reordered sync request and a reset of either end all meet in one run. Cells
+carry no identity. Instead every sync session of the source has a ghost
+number, which moves on when a synced flow gives its credit back or the source
+is reset, and the data checks compare sessions and sequence numbers.
+
+.. list-table:: Checked properties
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Meaning
+   * - Window bound
+     - ``limit - freed`` never exceeds the window, ``expected`` lies between
+       ``freed`` and ``limit``, and every held cell lies below ``limit``.
+   * - Ownership
+     - An accepted cell belongs to the session the window was synced to, and
+       no two cells are held for one sequence number. A source takes a grant
+       only from a window synced to its current session.
+   * - Order
+     - A window is synced again only to the same or a newer session, and a
+       sync of a newer session is never taken as a repeat. With release in
+       sequence order this rules out duplicated and misordered cells.
+   * - Credit conservation
+     - While flow and window are synced in the same session, the reserved
+       space from ``freed`` to ``limit`` is the sum of cells released but not
+       freed, cells held, in flight or lost, credit unused at the source, and
+       grants the source has not yet received. Every part is non-negative,
+       and every held cell lies below the source's ``next_seq``.
+   * - Complete handling
+     - A message that a state does not expect is an error.
+   * - Deadlock freedom
+     - From every state, faults can stop and a cell can then reach the head
+       of the window (a rumur liveness property). No state is stuck.
+
+.. list-table:: Result of ``make model``
+   :header-rows: 1
+   :widths: 25 20 20 35
+
+   * - Model
+     - States
+     - Result
+     - Run time
+   * - ``credit_msgs``
+     - 2,467,310
+     - No error found
+     - 199 s with two threads on a busy 8-core machine
+
+To see that the model can fail, we planted one fault at a time in a copy.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Caught by
+   * - The destination applies a sync request with its applied epoch
+     - Credit conservation, after 3,017 states
+   * - A completion grant ignores the window
+     - Window bound, after 4,130 states
+   * - The source takes a grant of another epoch
+     - Ownership, after 40,647 states
+   * - A quiet destination takes requests and data
+     - Credit conservation, after 93,050 states
+   * - The source takes a late grant behind its limit and skips its control
+       sequence check
+     - Credit conservation, after 19,412 states
+
+The source's test that a new limit lies ahead of its own never decides in the
+model, because the control sequence check already drops every late grant.
+Removing that test alone gives no error.
+
+What the model leaves out
+-------------------------
+
+* The grant scheduler's DRR, pacing and completion reserve, and the credit
+  space shared by several windows.
+* Idle credit reclaim, deferred syncs and mode changes.
+* Peer loss seen at the destination, which fails as described below.
+* Reassembly. Cells carry no SOP or EOP, so a packet cut by a gap skip is
+  left to the reassembly tests.
+* Scheduled traffic, keepalives and receive masks.
+* The quiet period is abstracted. A reset end's own messages vanish at the
+  reset. It leaves its quiet period only once one of its announcements has
+  arrived, none is still in flight, and nothing the peer sent before hearing
+  the last copy is still in flight. Every copy is thus treated as relied
+  upon, including the ones sent after 512 cycles.
+* Peer loss at the source is only taken while the flow is synced and nothing
+  from the destination is in flight, because in the block it follows four
+  refresh periods of silence and ends with an accepted control cell.
+
+The number of resets is not bounded.
+
+Decisions and counterexamples
+-----------------------------
+
+Each counterexample below is also a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Decision
+     - Test
+   * - The window must hold the longest packet plus one grant unit less one
+       cell. With a 2-cell window, a 2-cell unit and a source left with one
+       cell of credit, a 2-cell packet could never start, because its
+       completion grant rounds up to two cells and would take ``limit -
+       freed`` to three. The block meets it, since 64 is at least 32 + 4 - 1.
+     - ``crd_completion_misaligned``
+   * - The window must be smaller than half the sequence space, or a fresh
+       grant a full window ahead looks like a stale one. With 64 and 2,048 the
+       block has a wide margin.
+     - none, a size rule
+   * - A flow that loses its sync in the middle of a packet finishes the
+       packet under the old epoch, and the epoch advances after the last cell.
+       When the model advanced it at once, the window accepted cells of the
+       new session under the old sync.
+     - ``crd_resync_mid_packet``
+   * - Announcements and peer loss can advance the epoch of an idle unsynced
+       flow, but its next sync reports the same ``next_seq``. A window that
+       applies an older copy and then a newer one ends in the same state, so
+       syncing again to the same session is allowed.
+     - ``crd_sync_copies``
+
+One counterexample is still open. A window is synced and its grant is in
+flight when the destination loses the peer. The source sends another copy of
+its sync request with the same epoch, the copy syncs the window again at
+``limit = next_seq``, and then the old grant syncs the source with the old
+limit. The source now holds credit the window does not reserve, its next cell
+falls outside the window and is dropped, and the packet is lost after the
+faults have ended. We propose that a window keeps its applied epoch through
+peer loss and answers a sync request with that epoch with ``gnt_resync``, and
+that an unsynced source advances its epoch on a resync that echoes its current
+epoch. Until the specification settles this, the model leaves destination
+peer loss out. The test is ``crd_peer_loss_stale_grant``.
+
+A 1-bit epoch is enough in the model because the control sequence check
+already drops any sync request older than the newest accepted control cell.
+The epoch only has to tell a sync from later copies of itself that are still
+newer than everything accepted. In the block a sync request can be overtaken
+by at most seven later control cells to the same peer (32-cycle spacing,
+20 to 200-cycle planes), and the 3-bit epoch keeps its value over that span.
+
+Grant scheduler
+---------------
+
+The grant scheduler needs no model of its own. In ``rsf_crd_sched`` the only
+register between the pick and the decision holds the index of the picked
+window. The window's state is read from its flops in the cycle after the pick
+and written back at the end of that same cycle, together with the
+reserved-space sum, so the next visit always sees the result of the previous
+one. A sync applied to the same window in that cycle wins and the visit is
+dropped, and the freed sweep skips the window the scheduler is visiting.
