@@ -725,14 +725,14 @@ Every drop reason has a 32-bit counter at ``0x0100 + 4 * index``.
      - Source disabled or beyond the endpoint count
    * - 12
      - 0x130
-     - ``CTL_STALE``
-     - cell
-     - Control cell not newer than the newest accepted
-   * - 13
-     - 0x134
      - ``TX_SCHED_MISS``
      - cell
      - Scheduled cell could not start in its slot
+   * - 13
+     - 0x134
+     - ``CTL_STALE``
+     - cell
+     - Control cell not newer than the newest accepted
    * - 14
      - 0x138
      - ``ROB_UNSYNCED``

@@ -16,8 +16,8 @@ localparam integer RSF_DROP_RX_HDR_CRC = 8;
 localparam integer RSF_DROP_RX_CTL_CRC = 9;
 localparam integer RSF_DROP_RX_MISROUTE = 10;
 localparam integer RSF_DROP_RX_SRC_DISABLED = 11;
-localparam integer RSF_DROP_CTL_STALE = 12;
-localparam integer RSF_DROP_TX_SCHED_MISS = 13;
+localparam integer RSF_DROP_TX_SCHED_MISS = 12;
+localparam integer RSF_DROP_CTL_STALE = 13;
 localparam integer RSF_SPR_NDROP = 5;
 localparam integer RSF_CRD_NDROP = 1;
 

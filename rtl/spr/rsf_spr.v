@@ -1,0 +1,541 @@
+// Plane links with their transmitters, receivers and plane health. The load
+// stage here builds the header and payload of the cell the selector picked
+// for a slot. Received cells are checked per plane and leave one per cycle,
+// data cells to rob and control cells to crd. Every control cell we send
+// carries our active plane mask, and we spray data to a peer only on planes
+// that are active at both ends.
+module rsf_spr (
+    input  wire         clk,
+    input  wire         rst_n,
+    output wire [127:0] pl_tx_data,
+    output wire [  3:0] pl_tx_valid,
+    input  wire [  3:0] pl_tx_credit,
+    input  wire [127:0] pl_rx_data,
+    input  wire [  3:0] pl_rx_valid,
+    output wire [  3:0] pl_rx_credit,
+    input  wire         csr_enable,
+    input  wire [  3:0] csr_ep_id,
+    input  wire [  4:0] csr_ep_count,
+    input  wire [ 15:0] csr_peer_en,
+    input  wire [  3:0] csr_plane_mask,
+    input  wire [  7:0] csr_class_mode,
+    input  wire [ 15:0] csr_ka_period,
+    input  wire [ 15:0] csr_ka_timeout,
+    input  wire [ 47:0] cal_time,
+    input  wire [  4:0] cal_phase,
+    input  wire [  9:0] cal_slot,
+    input  wire         cal_locked,
+    input  wire [ 31:0] cal_entry,
+    input  wire [767:0] ing_voq_cells,
+    input  wire [383:0] ing_voq_head_len,
+    input  wire [ 63:0] ing_voq_head_sched,
+    input  wire         ing_cell_valid,
+    input  wire [  1:0] ing_cell_tag,
+    input  wire [511:0] ing_cell_data,
+    input  wire         ing_cell_sop,
+    input  wire         ing_cell_eop,
+    input  wire [  5:0] ing_cell_size,
+    input  wire         ing_cell_uncorr,
+    output wire         spr_pop_valid,
+    output wire [  5:0] spr_pop_voq,
+    output wire [  1:0] spr_pop_tag,
+    input  wire [ 63:0] crd_voq_elig,
+    input  wire [767:0] crd_voq_next_seq,
+    input  wire         crd_quiet,
+    input  wire         crd_ctl_valid,
+    input  wire [  3:0] crd_ctl_peer,
+    input  wire [  3:0] crd_ctl_plane_mask,
+    input  wire [495:0] crd_ctl_payload,
+    output wire         spr_ctl_ready,
+    output wire         spr_sent_valid,
+    output wire [  5:0] spr_sent_voq,
+    output wire         spr_rx_valid,
+    output wire [  1:0] spr_rx_plane,
+    output wire [ 63:0] spr_rx_hdr,
+    output wire [511:0] spr_rx_data,
+    input  wire         rob_rx_ready,
+    output wire         spr_ctl_rx_valid,
+    output wire [  3:0] spr_ctl_rx_src,
+    output wire [ 11:0] spr_ctl_rx_seq,
+    output wire [495:0] spr_ctl_rx_payload,
+    output wire [  3:0] spr_plane_up,
+    output wire [  3:0] spr_plane_active,
+    output wire [  4:0] spr_drop_evt,
+    output wire [  3:0] spr_tx_cell_evt,
+    output wire [  3:0] spr_rx_cell_evt,
+    output wire         spr_tx_ctl_evt,
+    output wire         spr_rx_ctl_evt,
+    output wire [  6:0] spr_chk,
+    input  wire         sm_kill,
+    input  wire         sm_latent,
+    input  wire         sm_tv_req
+);
+
+  `include "rsf_params.vh"
+  `include "rsf_cell.vh"
+  `include "rsf_drop.vh"
+
+  localparam integer Planes = RSF_NUM_PLANES;
+  localparam integer HdrTopW = RSF_HDR_BITS - RSF_HDR_SEQ_LO;
+  localparam integer FlagsW = RSF_HDR_SOP - RSF_HDR_CRC_HI;
+  localparam integer KaPadW = RSF_KA_COUNT_LO - RSF_KA_PLANE_HI - 1;
+  localparam integer KaHighW = RSF_CTL_BODY_W - RSF_KA_COUNT_HI - 1;
+  localparam integer ActionW = 3;
+  localparam [FlagsW-1:0] SingleCellFlags = {1'b1, 1'b1, {RSF_SIZE_W{1'b0}}};
+  localparam [RSF_CLASS_W-1:0] ClassZero = {RSF_CLASS_W{1'b0}};
+
+  // Receive verdicts
+  localparam [ActionW-1:0] ActData = 3'd0;
+  localparam [ActionW-1:0] ActCtrl = 3'd1;
+  localparam [ActionW-1:0] ActKeepalive = 3'd2;
+  localparam [ActionW-1:0] ActHdrCrc = 3'd3;
+  localparam [ActionW-1:0] ActCtlCrc = 3'd4;
+  localparam [ActionW-1:0] ActMisroute = 3'd5;
+  localparam [ActionW-1:0] ActSrcDisabled = 3'd6;
+
+  // Local drop event bits
+  localparam integer DropHdrCrc = RSF_DROP_RX_HDR_CRC - RSF_DROP_RX_HDR_CRC;
+  localparam integer DropCtlCrc = RSF_DROP_RX_CTL_CRC - RSF_DROP_RX_HDR_CRC;
+  localparam integer DropMisroute = RSF_DROP_RX_MISROUTE - RSF_DROP_RX_HDR_CRC;
+  localparam integer DropSrcDisabled = RSF_DROP_RX_SRC_DISABLED - RSF_DROP_RX_HDR_CRC;
+
+  // Plane state
+  wire    [              Planes-1:0] plane_up;
+  wire    [              Planes-1:0] plane_active;
+  wire    [              Planes-1:0] link_restart;
+  wire    [              Planes-1:0] tx_credit_avail;
+  wire    [              Planes-1:0] tx_stall;
+  wire    [              Planes-1:0] tx_ka_due;
+  wire    [    RSF_TMO_W*Planes-1:0] tx_ka_count;
+  wire    [              Planes-1:0] tx_err;
+  wire    [              Planes-1:0] rx_silent;
+  wire    [              Planes-1:0] rx_quiet;
+  wire    [              Planes-1:0] rx_err;
+  wire    [              Planes-1:0] health_parity_err;
+  wire    [              Planes-1:0] health_fsm_err;
+
+  // Selector and load
+  wire                               ld_valid;
+  wire    [         RSF_PLANE_W-1:0] ld_plane;
+  wire    [                     1:0] ld_kind;
+  wire    [           RSF_VOQ_W-1:0] ld_voq;
+  wire    [           RSF_SEQ_W-1:0] ld_seq;
+  wire                               sel_err;
+  wire                               ld_data;
+  wire                               ld_ctrl;
+  wire                               ld_keepalive;
+  wire                               load_any;
+  wire    [              Planes-1:0] load;
+  wire    [             HdrTopW-1:0] load_hdr_top;
+  wire    [              FlagsW-1:0] load_flags;
+  wire    [       RSF_CELL_BITS-1:0] load_payload;
+  wire    [      RSF_CTL_BODY_W-1:0] ctl_body;
+  wire    [      RSF_CTL_BODY_W-1:0] ka_body;
+  wire    [      RSF_CTL_BODY_W-1:0] tx_body;
+  wire    [                    15:0] tx_crc16;
+  wire    [           RSF_TMO_W-1:0] ld_ka_count;
+  wire    [RSF_NUM_EP*RSF_SEQ_W-1:0] ctl_seq;
+  wire    [          RSF_NUM_EP-1:0] ctl_seq_err;
+  wire    [           RSF_SEQ_W-1:0] ctl_seq_peer;
+
+  // Peer receive masks
+  wire    [   RSF_NUM_EP*Planes-1:0] peer_rx_mask;
+  wire    [          RSF_NUM_EP-1:0] peer_mask_err;
+
+  // Receive heads
+  wire    [              Planes-1:0] head_valid;
+  wire    [ RSF_HDR_BITS*Planes-1:0] head_hdr;
+  wire    [RSF_CELL_BITS*Planes-1:0] head_data;
+  wire    [              Planes-1:0] head_frame_ok;
+  wire    [              Planes-1:0] head_hdr_ok;
+  wire    [              Planes-1:0] head_crc16_ok;
+  reg     [      ActionW*Planes-1:0] head_action;
+  reg     [              Planes-1:0] head_needs_out;
+  wire    [              Planes-1:0] head_request;
+  wire    [              Planes-1:0] head_grant;
+  wire    [         RSF_PLANE_W-1:0] grant_plane;
+  wire                               grant_any;
+  wire                               arb_err;
+  wire    [             ActionW-1:0] grant_action;
+  wire    [        RSF_HDR_BITS-1:0] grant_hdr;
+  wire    [       RSF_CELL_BITS-1:0] grant_data;
+  wire    [              Planes-1:0] ka_valid;
+
+  // Output stage
+  wire                               out_free;
+  wire                               out_valid_q;
+  wire                               out_valid_d;
+  wire                               ctl_valid_q;
+  wire                               ctl_valid_d;
+  wire    [         RSF_PLANE_W-1:0] out_plane_q;
+  reg     [        RSF_HDR_BITS-1:0] out_hdr_q;
+  reg     [       RSF_CELL_BITS-1:0] out_data_q;
+  wire                               out_load;
+  wire                               out_err;
+
+  // Events
+  reg     [       RSF_SPR_NDROP-1:0] drop_d;
+  wire    [       RSF_SPR_NDROP-1:0] drop_q;
+  wire    [              Planes-1:0] rx_cell_d;
+  wire    [              Planes-1:0] rx_cell_q;
+  wire                               crc_fail_d;
+  wire                               crc_fail_q;
+  wire                               event_err;
+
+  reg     [                     3:0] hdr_dest;
+  reg     [                     3:0] hdr_src;
+  reg     [                     1:0] hdr_kind;
+  reg     [         RSF_PLANE_W-1:0] ka_plane;
+  integer                            p;
+
+  genvar g;
+
+  // Calendar and scheduled-queue inputs stay unused until scheduled cells are
+  // sent. The plane mask field of crd's payload is replaced by ours, and
+  // there is no checked comparator here for the test request.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^{
+    cal_time[RSF_TIME_W-1:RSF_TS_W],
+    cal_slot,
+    cal_locked,
+    cal_entry,
+    ing_voq_cells,
+    ing_voq_head_sched,
+    crd_ctl_payload[RSF_CTL_RXMASK_HI:RSF_CTL_RXMASK_LO],
+    sm_tv_req
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign plane_active     = plane_up & csr_plane_mask;
+  assign spr_plane_up     = plane_up;
+  assign spr_plane_active = plane_active;
+
+  // Slot selection
+  rsf_spr_sel u_sel (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sm_latent         (sm_latent),
+      .sm_kill           (sm_kill),
+      .csr_enable        (csr_enable),
+      .csr_class_mode    (csr_class_mode),
+      .cal_phase         (cal_phase),
+      .crd_voq_elig      (crd_voq_elig),
+      .crd_voq_next_seq  (crd_voq_next_seq),
+      .crd_quiet         (crd_quiet),
+      .crd_ctl_valid     (crd_ctl_valid),
+      .crd_ctl_peer      (crd_ctl_peer),
+      .crd_ctl_plane_mask(crd_ctl_plane_mask),
+      .ing_voq_head_len  (ing_voq_head_len),
+      .plane_active      (plane_active),
+      .tx_credit_avail   (tx_credit_avail),
+      .tx_ka_due         (tx_ka_due),
+      .rx_quiet          (rx_quiet),
+      .peer_rx_mask      (peer_rx_mask),
+      .spr_pop_valid     (spr_pop_valid),
+      .spr_pop_voq       (spr_pop_voq),
+      .spr_pop_tag       (spr_pop_tag),
+      .spr_sent_valid    (spr_sent_valid),
+      .spr_sent_voq      (spr_sent_voq),
+      .ld_valid          (ld_valid),
+      .ld_plane          (ld_plane),
+      .ld_kind           (ld_kind),
+      .ld_voq            (ld_voq),
+      .ld_seq            (ld_seq),
+      .sel_err           (sel_err)
+  );
+
+  // Load stage, three cycles after the slot start
+  assign ld_data = ld_valid && (ld_kind == RSF_KIND_CREDIT);
+  assign ld_ctrl = ld_valid && (ld_kind == RSF_KIND_CTRL);
+  assign ld_keepalive = ld_valid && (ld_kind == RSF_KIND_KEEPALIVE);
+
+  // An uncorrectable cell is not sent and its slot stays empty, but crd
+  // already counted its sequence number at the pop
+  assign load_any     = csr_enable &&
+                        (ld_ctrl || ld_keepalive ||
+                         (ld_data && ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane)));
+
+  generate
+    for (g = 0; g < Planes; g = g + 1) begin : g_load
+      assign load[g] = load_any && (ld_plane == g);
+    end
+  endgenerate
+
+  assign ctl_seq_peer = ctl_seq[RSF_SEQ_W*crd_ctl_peer+:RSF_SEQ_W];
+  assign ld_ka_count = tx_ka_count[RSF_TMO_W*ld_plane+:RSF_TMO_W];
+
+  // Control and keepalive bodies share one CRC-16 generator
+  assign ctl_body = {
+    crd_ctl_payload[RSF_CTL_BODY_W-1:RSF_CTL_RXMASK_HI+1],
+    plane_active,
+    crd_ctl_payload[RSF_CTL_RXMASK_LO-1:0]
+  };
+  assign ka_body = {{KaHighW{1'b0}}, ld_ka_count, {KaPadW{1'b0}}, ld_plane};
+  assign tx_body = ld_ctrl ? ctl_body : ka_body;
+
+  rsf_crc16 #(
+      .DATA_BYTES(RSF_CTL_CRC_BYTES)
+  ) u_tx_crc16 (
+      .data(tx_body),
+      .lat (sm_latent),
+      .crc (tx_crc16)
+  );
+
+  assign load_payload = ld_data ? ing_cell_data : {tx_crc16, tx_body};
+
+  assign load_hdr_top = ld_ctrl ? {crd_ctl_peer, csr_ep_id, ClassZero, RSF_KIND_CTRL, ctl_seq_peer} :
+                        ld_keepalive ? {csr_ep_id, csr_ep_id, ClassZero, RSF_KIND_KEEPALIVE, {RSF_SEQ_W{1'b0}}} :
+                        {ld_voq[RSF_VOQ_W-1:RSF_CLASS_W], csr_ep_id, ld_voq[RSF_CLASS_W-1:0],
+                         RSF_KIND_CREDIT, ld_seq};
+
+  assign load_flags = ld_data ? {ing_cell_sop, ing_cell_eop, ing_cell_size} : SingleCellFlags;
+
+  assign spr_ctl_ready = ld_ctrl;
+  assign spr_tx_ctl_evt = ld_ctrl && load_any;
+  assign spr_tx_cell_evt = ld_data ? load : {Planes{1'b0}};
+
+  // Control sequence per peer
+  generate
+    for (g = 0; g < RSF_NUM_EP; g = g + 1) begin : g_ctl_seq
+      rsf_preg #(
+          .WIDTH(RSF_SEQ_W)
+      ) u_ctl_seq (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (sm_latent),
+          .en   (ld_ctrl && load_any && (crd_ctl_peer == g)),
+          .d    (ctl_seq[RSF_SEQ_W*g+:RSF_SEQ_W] + 1'b1),
+          .q    (ctl_seq[RSF_SEQ_W*g+:RSF_SEQ_W]),
+          .err  (ctl_seq_err[g])
+      );
+    end
+  endgenerate
+
+  // Planes
+  generate
+    for (g = 0; g < Planes; g = g + 1) begin : g_plane
+      rsf_spr_tx u_tx (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .sm_latent      (sm_latent),
+          .sm_kill        (sm_kill),
+          .csr_enable     (csr_enable),
+          .csr_ka_period  (csr_ka_period),
+          .csr_ka_timeout (csr_ka_timeout),
+          .cal_stamp      (cal_time[RSF_TS_W-1:0]),
+          .pl_tx_credit   (pl_tx_credit[g]),
+          .link_restart   (link_restart[g]),
+          .load           (load[g]),
+          .load_keepalive (ld_keepalive),
+          .load_hdr_top   (load_hdr_top),
+          .load_flags     (load_flags),
+          .load_payload   (load_payload),
+          .pl_tx_data     (pl_tx_data[RSF_LINK_W*g+:RSF_LINK_W]),
+          .pl_tx_valid    (pl_tx_valid[g]),
+          .tx_credit_avail(tx_credit_avail[g]),
+          .tx_stall       (tx_stall[g]),
+          .tx_ka_due      (tx_ka_due[g]),
+          .tx_ka_count    (tx_ka_count[RSF_TMO_W*g+:RSF_TMO_W]),
+          .tx_err         (tx_err[g])
+      );
+
+      rsf_spr_rx u_rx (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .sm_latent     (sm_latent),
+          .csr_enable    (csr_enable),
+          .csr_ka_period (csr_ka_period),
+          .csr_ka_timeout(csr_ka_timeout),
+          .pl_rx_data    (pl_rx_data[RSF_LINK_W*g+:RSF_LINK_W]),
+          .pl_rx_valid   (pl_rx_valid[g]),
+          .pl_rx_credit  (pl_rx_credit[g]),
+          .plane_down    (!plane_up[g]),
+          .link_restart  (link_restart[g]),
+          .head_pop      (head_grant[g]),
+          .head_valid    (head_valid[g]),
+          .head_hdr      (head_hdr[RSF_HDR_BITS*g+:RSF_HDR_BITS]),
+          .head_data     (head_data[RSF_CELL_BITS*g+:RSF_CELL_BITS]),
+          .head_frame_ok (head_frame_ok[g]),
+          .head_hdr_ok   (head_hdr_ok[g]),
+          .head_crc16_ok (head_crc16_ok[g]),
+          .rx_quiet      (rx_quiet[g]),
+          .rx_silent     (rx_silent[g]),
+          .rx_err        (rx_err[g])
+      );
+
+      rsf_spr_health u_health (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .sm_latent   (sm_latent),
+          .csr_enable  (csr_enable),
+          .rx_silent   (rx_silent[g]),
+          .tx_stall    (tx_stall[g]),
+          .ka_valid    (ka_valid[g]),
+          .ka_count    (grant_data[RSF_KA_COUNT_HI:RSF_KA_COUNT_LO]),
+          .plane_up    (plane_up[g]),
+          .link_restart(link_restart[g]),
+          .parity_err  (health_parity_err[g]),
+          .fsm_err     (health_fsm_err[g])
+      );
+    end
+  endgenerate
+
+  // Receive verdict per plane head
+  always @* begin
+    head_action    = {ActionW * Planes{1'b0}};
+    head_needs_out = {Planes{1'b0}};
+    hdr_dest       = 4'd0;
+    hdr_src        = 4'd0;
+    hdr_kind       = 2'd0;
+    ka_plane       = 2'd0;
+    for (p = 0; p < Planes; p = p + 1) begin
+      hdr_dest = head_hdr[RSF_HDR_BITS*p+RSF_HDR_DST_LO+:RSF_EP_W];
+      hdr_src  = head_hdr[RSF_HDR_BITS*p+RSF_HDR_SRC_LO+:RSF_EP_W];
+      hdr_kind = head_hdr[RSF_HDR_BITS*p+RSF_HDR_KIND_LO+:2];
+      ka_plane = head_data[RSF_CELL_BITS*p+RSF_KA_PLANE_LO+:RSF_PLANE_W];
+      if (!head_frame_ok[p] || !head_hdr_ok[p]) begin
+        head_action[ActionW*p+:ActionW] = ActHdrCrc;
+      end else if (hdr_dest != csr_ep_id) begin
+        head_action[ActionW*p+:ActionW] = ActMisroute;
+      end else if (hdr_kind == RSF_KIND_KEEPALIVE) begin
+        if (!head_crc16_ok[p]) begin
+          head_action[ActionW*p+:ActionW] = ActCtlCrc;
+        end else if ((hdr_src != csr_ep_id) || (ka_plane != p[RSF_PLANE_W-1:0])) begin
+          head_action[ActionW*p+:ActionW] = ActMisroute;
+        end else begin
+          head_action[ActionW*p+:ActionW] = ActKeepalive;
+        end
+      end else if (({1'b0, hdr_src} >= csr_ep_count) || !csr_peer_en[hdr_src]) begin
+        head_action[ActionW*p+:ActionW] = ActSrcDisabled;
+      end else if (hdr_kind == RSF_KIND_CTRL) begin
+        if (!head_crc16_ok[p]) begin
+          head_action[ActionW*p+:ActionW] = ActCtlCrc;
+        end else begin
+          head_action[ActionW*p+:ActionW] = ActCtrl;
+          head_needs_out[p]               = 1'b1;
+        end
+      end else begin
+        head_action[ActionW*p+:ActionW] = ActData;
+        head_needs_out[p]               = 1'b1;
+      end
+    end
+  end
+
+  // One head leaves per cycle
+  assign out_free     = !out_valid_q || rob_rx_ready;
+  assign head_request = head_valid & (~head_needs_out | {Planes{out_free}}) & {Planes{csr_enable}};
+
+  rsf_rr_arb #(
+      .N    (Planes),
+      .IDX_W(RSF_PLANE_W)
+  ) u_rx_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lat      (sm_latent),
+      .req      (head_request),
+      .advance  (1'b1),
+      .grant    (head_grant),
+      .grant_idx(grant_plane),
+      .any      (grant_any),
+      .err      (arb_err)
+  );
+
+  assign grant_action = head_action[ActionW*grant_plane+:ActionW];
+  assign grant_hdr    = head_hdr[RSF_HDR_BITS*grant_plane+:RSF_HDR_BITS];
+  assign grant_data   = head_data[RSF_CELL_BITS*grant_plane+:RSF_CELL_BITS];
+  assign ka_valid     = (grant_action == ActKeepalive) ? head_grant : {Planes{1'b0}};
+
+  // Output stage toward rob and crd
+  assign out_load     = grant_any && ((grant_action == ActData) || (grant_action == ActCtrl));
+  assign out_valid_d  = (grant_any && (grant_action == ActData)) || (out_valid_q && !rob_rx_ready);
+  assign ctl_valid_d  = grant_any && (grant_action == ActCtrl);
+
+  rsf_preg #(
+      .WIDTH(2 + RSF_PLANE_W)
+  ) u_out_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({out_valid_d, ctl_valid_d, out_load ? grant_plane : out_plane_q}),
+      .q    ({out_valid_q, ctl_valid_q, out_plane_q}),
+      .err  (out_err)
+  );
+
+  always @(posedge clk) begin
+    if (out_load) begin
+      out_hdr_q  <= grant_hdr;
+      out_data_q <= grant_data;
+    end
+  end
+
+  assign spr_rx_valid       = out_valid_q;
+  assign spr_rx_plane       = out_plane_q;
+  assign spr_rx_hdr         = out_hdr_q;
+  assign spr_rx_data        = out_data_q;
+  assign spr_ctl_rx_valid   = ctl_valid_q;
+  assign spr_ctl_rx_src     = out_hdr_q[RSF_HDR_SRC_HI:RSF_HDR_SRC_LO];
+  assign spr_ctl_rx_seq     = out_hdr_q[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO];
+  assign spr_ctl_rx_payload = out_data_q[RSF_CTL_BODY_W-1:0];
+
+  // Receive plane masks of our peers, all planes until told otherwise
+  generate
+    for (g = 0; g < RSF_NUM_EP; g = g + 1) begin : g_peer_mask
+      rsf_preg #(
+          .WIDTH      (Planes),
+          .RESET_VALUE({Planes{1'b1}})
+      ) u_peer_mask (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (sm_latent),
+          .en   (ctl_valid_q && (spr_ctl_rx_src == g)),
+          .d    (out_data_q[RSF_CTL_RXMASK_HI:RSF_CTL_RXMASK_LO]),
+          .q    (peer_rx_mask[Planes*g+:Planes]),
+          .err  (peer_mask_err[g])
+      );
+    end
+  endgenerate
+
+  // Drop and traffic events
+  always @* begin
+    drop_d = {RSF_SPR_NDROP{1'b0}};
+    if (grant_any) begin
+      drop_d[DropHdrCrc]      = (grant_action == ActHdrCrc);
+      drop_d[DropCtlCrc]      = (grant_action == ActCtlCrc);
+      drop_d[DropMisroute]    = (grant_action == ActMisroute);
+      drop_d[DropSrcDisabled] = (grant_action == ActSrcDisabled);
+    end
+  end
+
+  assign rx_cell_d = (grant_action == ActData) ? head_grant : {Planes{1'b0}};
+  assign crc_fail_d = grant_any && ((grant_action == ActCtlCrc) ||
+                                    ((grant_action == ActHdrCrc) && head_frame_ok[grant_plane]));
+
+  rsf_preg #(
+      .WIDTH(RSF_SPR_NDROP + Planes + 1)
+  ) u_events (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({drop_d, rx_cell_d, crc_fail_d}),
+      .q    ({drop_q, rx_cell_q, crc_fail_q}),
+      .err  (event_err)
+  );
+
+  assign spr_drop_evt = drop_q;
+  assign spr_rx_cell_evt = rx_cell_q;
+  assign spr_rx_ctl_evt = ctl_valid_q;
+
+  // Checkers
+  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | (|tx_err) |
+                                   (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
+                                   (|peer_mask_err);
+  assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
+  assign spr_chk[RSF_CHK_TVEC] = 1'b0;
+  assign spr_chk[RSF_CHK_RELCMP] = 1'b0;
+  assign spr_chk[RSF_CHK_ECC1] = 1'b0;
+  assign spr_chk[RSF_CHK_ECC2] = 1'b0;
+  assign spr_chk[RSF_CHK_CRC] = crc_fail_q;
+
+endmodule

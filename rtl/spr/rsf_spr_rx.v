@@ -1,0 +1,366 @@
+// Plane receiver for one link, with a four-cell buffer. The header CRC-8 is
+// checked as beat 1 arrives and the payload CRC-16 runs four bytes per beat,
+// so each entry carries its verdict flags. A burst that ends early is still
+// committed, marked bad, so that its credit goes back. Link credit return and
+// the silence timer of the plane live here too.
+module rsf_spr_rx (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         sm_latent,
+    input  wire         csr_enable,
+    input  wire [ 15:0] csr_ka_period,
+    input  wire [ 15:0] csr_ka_timeout,
+    input  wire [ 31:0] pl_rx_data,
+    input  wire         pl_rx_valid,
+    output wire         pl_rx_credit,
+    input  wire         plane_down,
+    input  wire         link_restart,
+    input  wire         head_pop,
+    output wire         head_valid,
+    output wire [ 63:0] head_hdr,
+    output wire [511:0] head_data,
+    output wire         head_frame_ok,
+    output wire         head_hdr_ok,
+    output wire         head_crc16_ok,
+    output wire         rx_quiet,
+    output wire         rx_silent,
+    output wire         rx_err
+);
+
+  `include "rsf_params.vh"
+  `include "rsf_cell.vh"
+
+  localparam integer BeatW = RSF_PHASE_W;
+  localparam integer Entries = RSF_RX_BUF_CELLS;
+  localparam integer PtrW = 2;
+  localparam integer CountW = 3;
+  localparam integer FlagW = 3;
+  localparam integer PayloadBeats = RSF_CELL_BEATS - RSF_HDR_BEATS;
+  localparam integer HalfW = RSF_LINK_W / 2;
+  localparam integer LastBeatNum = RSF_CELL_BEATS - 1;
+  localparam [BeatW-1:0] LastBeat = LastBeatNum[BeatW-1:0];
+  localparam [BeatW-1:0] FirstPayloadBeat = RSF_HDR_BEATS[BeatW-1:0];
+  localparam [BeatW-1:0] HdrLowBeat = 1;
+  localparam [CountW-1:0] FullCount = Entries[CountW-1:0];
+  localparam [RSF_LINK_CRD_W-1:0] AllCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
+  localparam [RSF_TMO_W-1:0] TimerMax = {RSF_TMO_W{1'b1}};
+  localparam [15:0] CrcInit = 16'hFFFF;
+
+  // Burst state
+  wire    [         BeatW-1:0] beat_q;
+  reg     [         BeatW-1:0] beat_d;
+  wire                         discard_q;
+  reg                          discard_d;
+  wire    [    RSF_LINK_W-1:0] hdr_hi_q;
+  wire                         hdr_ok_q;
+  wire    [              15:0] crc_run_q;
+  wire    [              15:0] crc_run_d;
+
+  // Buffer
+  reg     [  RSF_HDR_BITS-1:0] entry_hdr_q  [0:Entries-1];
+  reg     [ RSF_CELL_BITS-1:0] entry_data_q [0:Entries-1];
+  wire    [         FlagW-1:0] flag_q       [0:Entries-1];
+  wire    [       Entries-1:0] flag_err;
+  wire    [          PtrW-1:0] wr_ptr_q;
+  wire    [          PtrW-1:0] rd_ptr_q;
+  wire    [        CountW-1:0] count_q;
+  reg     [        CountW-1:0] count_d;
+  wire                         full;
+
+  // Credits and silence
+  wire    [RSF_LINK_CRD_W-1:0] pending_q;
+  reg     [RSF_LINK_CRD_W-1:0] pending_d;
+  wire                         pulse_q;
+  wire                         pulse_d;
+  wire                         advertised_q;
+  wire                         advertise;
+  wire    [     RSF_TMO_W-1:0] silence_q;
+  wire    [     RSF_TMO_W-1:0] silence_d;
+  wire                         readvertise;
+
+  wire                         flush;
+  wire                         in_burst;
+  wire                         write_ok;
+  wire                         beat_hdr_lo;
+  wire                         beat_last;
+  wire                         burst_short;
+  wire                         commit;
+  wire    [         FlagW-1:0] commit_flags;
+  wire    [               7:0] hdr_crc;
+  wire    [              15:0] crc_init;
+  wire    [    RSF_LINK_W-1:0] crc_chunk;
+  wire    [              15:0] crc_word;
+  wire    [              15:0] crc_last;
+  wire    [              10:0] err_vec;
+  integer                      entry;
+  integer                      word;
+
+  assign flush       = link_restart | ~csr_enable;
+  assign in_burst    = (beat_q != {BeatW{1'b0}});
+  assign beat_hdr_lo = pl_rx_valid && (beat_q == HdrLowBeat);
+  assign beat_last   = pl_rx_valid && (beat_q == LastBeat);
+  assign burst_short = !pl_rx_valid && in_burst;
+
+  // A burst that starts on a full buffer is dropped whole, because its
+  // sender had no credit for it
+  assign write_ok    = !flush && (in_burst ? !discard_q : !full);
+
+  // Beat count and discard flag
+  always @* begin
+    beat_d    = beat_q;
+    discard_d = discard_q;
+    if (pl_rx_valid) begin
+      beat_d = (beat_q == LastBeat) ? {BeatW{1'b0}} : beat_q + 1'b1;
+      if (!in_burst) begin
+        discard_d = !write_ok;
+      end else if (flush) begin
+        discard_d = 1'b1;
+      end
+    end else begin
+      beat_d    = {BeatW{1'b0}};
+      discard_d = 1'b0;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(BeatW + 1)
+  ) u_beat (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({beat_d, discard_d}),
+      .q    ({beat_q, discard_q}),
+      .err  (err_vec[0])
+  );
+
+  // Header check on beat 1
+  rsf_crc8 #(
+      .DATA_W(RSF_HDR_CRC_DATA_W)
+  ) u_hdr_crc (
+      .data({hdr_hi_q, pl_rx_data[RSF_LINK_W-1:RSF_HDR_CRC_HI+1]}),
+      .lat (sm_latent),
+      .crc (hdr_crc)
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_LINK_W)
+  ) u_hdr_hi (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (pl_rx_valid && !in_burst),
+      .d    (pl_rx_data),
+      .q    (hdr_hi_q),
+      .err  (err_vec[1])
+  );
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_hdr_ok (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (beat_hdr_lo),
+      .d    (hdr_crc == pl_rx_data[RSF_HDR_CRC_HI:RSF_HDR_CRC_LO]),
+      .q    (hdr_ok_q),
+      .err  (err_vec[2])
+  );
+
+  // Running CRC-16. A CRC with start value I over a message equals the
+  // CRC-16/CCITT-FALSE of the message with (I ^ 0xFFFF) added into its first
+  // two bytes, so we chain the standard generator one beat at a time.
+  assign crc_init  = (beat_q == FirstPayloadBeat) ? CrcInit : crc_run_q;
+  assign crc_chunk = pl_rx_data ^ {{HalfW{1'b0}}, crc_init[7:0] ^ 8'hFF, crc_init[15:8] ^ 8'hFF};
+
+  rsf_crc16 #(
+      .DATA_BYTES(4)
+  ) u_crc_word (
+      .data(crc_chunk),
+      .lat (sm_latent),
+      .crc (crc_word)
+  );
+
+  rsf_crc16 #(
+      .DATA_BYTES(2)
+  ) u_crc_last (
+      .data(crc_chunk[HalfW-1:0]),
+      .lat (sm_latent),
+      .crc (crc_last)
+  );
+
+  assign crc_run_d = crc_word;
+
+  rsf_preg #(
+      .WIDTH(16)
+  ) u_crc_run (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (pl_rx_valid && (beat_q >= FirstPayloadBeat)),
+      .d    (crc_run_d),
+      .q    (crc_run_q),
+      .err  (err_vec[3])
+  );
+
+  // Commit
+  assign commit = write_ok && (beat_last || burst_short);
+  assign commit_flags = {beat_last, hdr_ok_q, crc_last == pl_rx_data[RSF_LINK_W-1:HalfW]};
+
+  // Buffer contents
+  always @(posedge clk) begin
+    for (entry = 0; entry < Entries; entry = entry + 1) begin
+      if (write_ok && (wr_ptr_q == entry[PtrW-1:0])) begin
+        if (beat_hdr_lo) begin
+          entry_hdr_q[entry] <= {hdr_hi_q, pl_rx_data};
+        end
+        for (word = 0; word < PayloadBeats; word = word + 1) begin
+          if (pl_rx_valid && ({27'd0, beat_q} == word + RSF_HDR_BEATS)) begin
+            entry_data_q[entry][RSF_LINK_W*word+:RSF_LINK_W] <= pl_rx_data;
+          end
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < Entries; g = g + 1) begin : g_flag
+      rsf_preg #(
+          .WIDTH(FlagW)
+      ) u_flag (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (sm_latent),
+          .en   (commit && (wr_ptr_q == g)),
+          .d    (commit_flags),
+          .q    (flag_q[g]),
+          .err  (flag_err[g])
+      );
+    end
+  endgenerate
+
+  // Buffer pointers
+  assign full = (count_q == FullCount);
+
+  always @* begin
+    count_d = count_q;
+    if (flush) begin
+      count_d = {CountW{1'b0}};
+    end else if (commit && !head_pop) begin
+      count_d = count_q + 1'b1;
+    end else if (head_pop && !commit) begin
+      count_d = count_q - 1'b1;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(PtrW)
+  ) u_wr_ptr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (flush | commit),
+      .d    (flush ? {PtrW{1'b0}} : wr_ptr_q + 1'b1),
+      .q    (wr_ptr_q),
+      .err  (err_vec[4])
+  );
+
+  rsf_preg #(
+      .WIDTH(PtrW)
+  ) u_rd_ptr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (flush | head_pop),
+      .d    (flush ? {PtrW{1'b0}} : rd_ptr_q + 1'b1),
+      .q    (rd_ptr_q),
+      .err  (err_vec[5])
+  );
+
+  rsf_preg #(
+      .WIDTH(CountW)
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (count_d),
+      .q    (count_q),
+      .err  (err_vec[6])
+  );
+
+  assign head_valid = (count_q != {CountW{1'b0}});
+  assign head_hdr = entry_hdr_q[rd_ptr_q];
+  assign head_data = entry_data_q[rd_ptr_q];
+  assign head_frame_ok = flag_q[rd_ptr_q][2];
+  assign head_hdr_ok = flag_q[rd_ptr_q][1];
+  assign head_crc16_ok = flag_q[rd_ptr_q][0];
+
+  // Silence timer
+  assign rx_quiet = (silence_q >= csr_ka_period);
+  assign rx_silent = (silence_q >= csr_ka_timeout);
+  assign readvertise = plane_down && rx_silent;
+  assign silence_d = (pl_rx_valid || !csr_enable || readvertise) ? {RSF_TMO_W{1'b0}} :
+                     (silence_q == TimerMax) ? silence_q : silence_q + 1'b1;
+
+  rsf_preg #(
+      .WIDTH(RSF_TMO_W)
+  ) u_silence (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (silence_d),
+      .q    (silence_q),
+      .err  (err_vec[7])
+  );
+
+  // Credit return. We advertise the whole buffer after enable, at a link
+  // restart and at every silence timeout while the plane is down.
+  assign advertise = csr_enable && (!advertised_q || link_restart || readvertise);
+  assign pulse_d   = csr_enable && (pending_q != {RSF_LINK_CRD_W{1'b0}});
+
+  always @* begin
+    pending_d = pending_q;
+    if (!csr_enable) begin
+      pending_d = {RSF_LINK_CRD_W{1'b0}};
+    end else if (advertise) begin
+      pending_d = AllCredits;
+    end else if (head_pop && !pulse_d) begin
+      pending_d = (pending_q == AllCredits) ? pending_q : pending_q + 1'b1;
+    end else if (pulse_d && !head_pop) begin
+      pending_d = pending_q - 1'b1;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_LINK_CRD_W)
+  ) u_pending (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (pending_d),
+      .q    (pending_q),
+      .err  (err_vec[8])
+  );
+
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_credit_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({pulse_d, csr_enable}),
+      .q    ({pulse_q, advertised_q}),
+      .err  (err_vec[9])
+  );
+
+  assign pl_rx_credit = pulse_q;
+
+  assign err_vec[10]  = |flag_err;
+  assign rx_err       = |err_vec;
+
+endmodule
