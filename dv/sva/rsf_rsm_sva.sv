@@ -1,0 +1,94 @@
+// Bound checker for rsf_rsm: read slots, frees and contiguous packets
+module rsf_rsm_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rsm_rd_valid,
+    input logic [8:0] rsm_rd_addr,
+    input logic       rob_rd_ready,
+    input logic       rob_rd_valid,
+    input logic       rob_rel_valid,
+    input logic       rsm_rel_ready,
+    input logic       rsm_free_valid,
+    input logic       cell_done,
+    input logic       drop_free,
+    input logic [1:0] slots_used,
+    input logic [1:0] slot_filled_q,
+    input logic       slot_fp,
+    input logic       m_axis_tvalid,
+    input logic       m_axis_tready,
+    input logic       m_axis_tlast,
+    input logic [3:0] m_axis_tid,
+    input logic [1:0] m_axis_tdest
+);
+
+  logic       in_packet_q;
+  logic [5:0] stream_q;
+
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsm_rd_valid && !rob_rd_ready |=> rsm_rd_valid && $stable(
+      rsm_rd_addr
+  ))
+  else $error("rsf_rsm read request dropped or changed while waiting");
+
+  a_slots_range :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_used <= 2'd2)
+  else $error("rsf_rsm more than two slots in use");
+
+  // Read data must land in a reserved slot that is still empty
+  a_rd_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_rd_valid |-> slots_used != 2'd0 && !slot_filled_q[slot_fp])
+  else $error("rsf_rsm read data without a reserved slot");
+
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rsm_rel_ready |-> rob_rel_valid)
+  else $error("rsf_rsm ready without a descriptor");
+
+  a_one_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cell_done && drop_free))
+  else $error("rsf_rsm two frees in one cycle");
+
+  a_free_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rsm_free_valid == (cell_done || drop_free))
+  else $error("rsf_rsm free without a cause");
+
+  // Credit packets are sent whole, with no other stream in between
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+      stream_q    <= '0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      in_packet_q <= !m_axis_tlast;
+      stream_q    <= {m_axis_tid, m_axis_tdest};
+    end
+  end
+
+  a_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && in_packet_q |-> {m_axis_tid, m_axis_tdest} == stream_q)
+  else $error("rsf_rsm packet interleaved with another stream");
+
+endmodule
+
+bind rsf_rsm rsf_rsm_sva u_rsm_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rsm_rd_valid  (rsm_rd_valid),
+    .rsm_rd_addr   (rsm_rd_addr),
+    .rob_rd_ready  (rob_rd_ready),
+    .rob_rd_valid  (rob_rd_valid),
+    .rob_rel_valid (rob_rel_valid),
+    .rsm_rel_ready (rsm_rel_ready),
+    .rsm_free_valid(rsm_free_valid),
+    .cell_done     (cell_done),
+    .drop_free     (drop_free),
+    .slots_used    (slots_used),
+    .slot_filled_q (slot_filled_q),
+    .slot_fp       (slot_fp),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tid    (m_axis_tid),
+    .m_axis_tdest  (m_axis_tdest)
+);
