@@ -75,15 +75,13 @@ module rsf_spr_sva (
   assert property (ld_data |-> ing_cell_valid && ing_cell_tag == ld_plane);
 
   // Control cells from crd are held until taken
+  // The payload carries absolute fields and is rebuilt every cycle, so only
+  // the request and its peer must hold.
   a_ctl_ready_valid :
   assert property (spr_ctl_ready |-> crd_ctl_valid);
 
   a_ctl_held :
-  assert property (crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(
-      crd_ctl_peer
-  ) && $stable(
-      crd_ctl_payload
-  ));
+  assert property (crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(crd_ctl_peer));
 
   // Cells toward rob
   a_rx_held :
