@@ -1,0 +1,882 @@
+// Unit environment of rsf_crd: stimulus, reference model of both roles and checks
+class crd_env;
+  virtual crd_if vif;
+  int cycle;
+  int errors;
+  string name;
+
+  // configuration
+  int ep_id;
+  int ep_count;
+  bit [15:0] peer_en;
+  bit [7:0] class_mode;
+  int refresh;
+  int quiet_len;
+  int sched_part;
+  int drain_rate;
+  bit [31:0] quantum;
+  bit [3:0] plane_active;
+
+  // knobs
+  int loss_pct;
+  int lat_min;
+  int lat_max;
+  int ready_pct;
+  int pkt_pct;
+  int max_len;
+  bit rob_auto;
+  bit spray_auto;
+  int peer_ctl_min;
+  int peer_ctl_max;
+  bit verbose;
+
+  crd_peer peers[RSF_NUM_EP];
+
+  // source role of the unit, per VOQ
+  int ns[RSF_NUM_VOQ];
+  bit ns_init;
+  int ns_ring[RSF_NUM_VOQ][64];
+  int src_limit[RSF_NUM_VOQ];
+  bit src_synced[RSF_NUM_VOQ];
+  int src_epoch[RSF_NUM_VOQ];
+  int src_old_epoch[RSF_NUM_VOQ];
+  int src_event[RSF_NUM_VOQ];
+  int pkts[RSF_NUM_VOQ][$];
+  int popped[RSF_NUM_VOQ];
+  int last_pop[RSF_NUM_VOQ];
+  bit [7:0] cond_hist[RSF_NUM_VOQ];
+  int drv_cells[RSF_NUM_VOQ];
+  int drv_head[RSF_NUM_VOQ];
+  int pop_prev;
+  int spray_voq;
+  int spray_left;
+  int spray_next;
+  int rr_ptr;
+  int pkts_sent;
+  int elig_seen;
+
+  // destination role of the unit, per window
+  bit win_applied[RSF_NUM_WIN];
+  int win_epoch[RSF_NUM_WIN];
+  int win_next[RSF_NUM_WIN];
+  int win_end[RSF_NUM_WIN];
+  int win_backlog[RSF_NUM_WIN];
+  int win_end_old[RSF_NUM_WIN];
+  int win_qend_old[RSF_NUM_WIN];
+  int win_update[RSF_NUM_WIN];
+  int win_event[RSF_NUM_WIN];
+  int exp_sync_seq[RSF_NUM_WIN][$];
+  int exp_sync_due[RSF_NUM_WIN][$];
+  int exp_echo_epoch[RSF_NUM_WIN];
+  int exp_echo_due[RSF_NUM_WIN];
+  int exp_resync_epoch[RSF_NUM_WIN];
+  int exp_resync_due[RSF_NUM_WIN];
+  int resync_ok_epoch[RSF_NUM_WIN];
+  int lim_prev[RSF_NUM_WIN];
+  bit syn_prev[RSF_NUM_WIN];
+  int gc_ready_since[RSF_NUM_WIN];
+  int sync_lim_check[RSF_NUM_WIN];
+  int sync_pulses;
+  int grants_seen;
+  int resyncs_seen;
+
+  // resequencing memory model
+  int freed[RSF_NUM_WIN];
+  int win_gen[RSF_NUM_WIN];
+  bit present[RSF_NUM_WIN][SEQ_MASK+1];
+  int arr_due[$];
+  int arr_win[$];
+  int arr_seq[$];
+  int arr_gen[$];
+  int cells_freed;
+
+  // control cells
+  int tx_seq[RSF_NUM_EP];
+  int last_take[RSF_NUM_EP];
+  int last_ann[RSF_NUM_EP][RSF_NUM_PLANES];
+  int takes;
+  bit ready_prev;
+  int pres_cycle;
+  crd_flight to_dut[$];
+  crd_flight to_peer[$];
+  crd_flight rx_fifo[$];
+  int dat_due[$];
+  int dat_peer[$];
+  int dat_class[$];
+  int dat_seq[$];
+  bit trk_valid[RSF_NUM_EP];
+  int trk_seq[RSF_NUM_EP];
+  int exp_stale;
+  int seen_stale;
+  int ann_in;
+  int restart_evts;
+
+  // enable and quiet
+  int enable_cycle;
+  int quiet_end;
+  bit enabled;
+
+  // driven values
+  logic [767:0] cells_bus;
+  logic [383:0] head_bus;
+  logic [767:0] freed_bus;
+
+  function new(virtual crd_if bus, string test_name);
+    vif = bus;
+    name = test_name;
+    cycle = 0;
+    errors = 0;
+    ep_id = 1;
+    ep_count = 2;
+    peer_en = 16'hFFFF;
+    class_mode = RSF_DEF_CLASS_MODE;
+    refresh = RSF_DEF_REFRESH;
+    quiet_len = RSF_DEF_QUIET;
+    sched_part = RSF_DEF_SCHED_PART;
+    drain_rate = RSF_DEF_DRAIN_RATE;
+    quantum = RSF_DEF_QUANTUM;
+    plane_active = 4'hF;
+    loss_pct = 0;
+    lat_min = 20;
+    lat_max = 200;
+    ready_pct = 60;
+    pkt_pct = 0;
+    max_len = RSF_MAX_PKT_CELLS;
+    rob_auto = 1;
+    spray_auto = 1;
+    peer_ctl_min = 64;
+    peer_ctl_max = 300;
+    verbose = $test$plusargs("verbose");
+    for (int p = 0; p < RSF_NUM_EP; p++) begin
+      peers[p] = new(this, p);
+      tx_seq[p] = 0;
+      last_take[p] = -1000;
+      trk_valid[p] = 0;
+      trk_seq[p] = 0;
+      for (int pl = 0; pl < RSF_NUM_PLANES; pl++) last_ann[p][pl] = 0;
+    end
+    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
+      ns[v] = 0;
+      src_limit[v] = 0;
+      src_synced[v] = 0;
+      src_epoch[v] = -1;
+      src_old_epoch[v] = -1;
+      src_event[v] = -1000;
+      popped[v] = 0;
+      last_pop[v] = -1000;
+      cond_hist[v] = 0;
+      drv_cells[v] = 0;
+      drv_head[v] = 0;
+    end
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      win_applied[w] = 0;
+      win_epoch[w] = 0;
+      win_next[w] = 0;
+      win_end[w] = 0;
+      win_backlog[w] = 0;
+      win_end_old[w] = 0;
+      win_qend_old[w] = 0;
+      win_update[w] = -1000;
+      win_event[w] = -1000;
+      exp_echo_due[w] = -1;
+      exp_resync_due[w] = -1;
+      resync_ok_epoch[w] = -1;
+      lim_prev[w] = 0;
+      syn_prev[w] = 0;
+      gc_ready_since[w] = -1;
+      sync_lim_check[w] = -1;
+      freed[w] = 0;
+      win_gen[w] = 0;
+    end
+    ns_init = 0;
+    pop_prev = -1;
+    spray_voq = -1;
+    spray_left = 0;
+    spray_next = 0;
+    rr_ptr = 0;
+    pkts_sent = 0;
+    elig_seen = 0;
+    sync_pulses = 0;
+    grants_seen = 0;
+    resyncs_seen = 0;
+    cells_freed = 0;
+    takes = 0;
+    ready_prev = 0;
+    pres_cycle = 0;
+    exp_stale = 0;
+    seen_stale = 0;
+    ann_in = 0;
+    restart_evts = 0;
+    enabled = 0;
+    enable_cycle = 0;
+    quiet_end = -1;
+  endfunction
+
+  function void fail(string what);
+    $display("%%Error: [%0d] %s: %s", cycle, name, what);
+    errors++;
+  endfunction
+
+  function bit class_is_credit(int c);
+    int mode = int'(class_mode[2*c+:2]);
+    return mode == RSF_MODE_GC || mode == RSF_MODE_BE;
+  endfunction
+
+  function bit class_is_gc(int c);
+    return int'(class_mode[2*c+:2]) == RSF_MODE_GC;
+  endfunction
+
+  function bit peer_enabled(int p);
+    return peer_en[p] && p < ep_count && p != ep_id;
+  endfunction
+
+  function int credit_space();
+    return RSF_ROB_CELLS - sched_part;
+  endfunction
+
+  function int pick_latency();
+    return rand_range(lat_min, lat_max);
+  endfunction
+
+  // Control cell of a peer toward the unit
+  function void to_unit(int peer, int seq, logic [RSF_CTL_BODY_W-1:0] payload);
+    crd_flight f;
+    if (loss_pct != 0 && $urandom_range(99) < loss_pct) return;
+    f = new();
+    f.due = cycle + pick_latency();
+    f.peer = peer;
+    f.seq = seq;
+    f.payload = payload;
+    to_dut.push_back(f);
+  endfunction
+
+  // Exact delivery for directed cases, in call order
+  function void inject(int peer, int seq, logic [RSF_CTL_BODY_W-1:0] payload);
+    crd_flight f = new();
+    f.due = cycle;
+    f.peer = peer;
+    f.seq = seq;
+    f.payload = payload;
+    rx_fifo.push_back(f);
+  endfunction
+
+  function void to_rob(int w, int seq);
+    arr_due.push_back(cycle + pick_latency());
+    arr_win.push_back(w);
+    arr_seq.push_back(seq);
+    arr_gen.push_back(win_gen[w]);
+  endfunction
+
+  function void add_packet(int v, int len);
+    pkts[v].push_back(len);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of the unit as destination, applied in delivery order
+
+  function void model_rx(crd_flight f);
+    crd_msg m = new();
+    int p = f.peer;
+    m.unpack(f.payload);
+
+    if (m.restart) begin
+      trk_valid[p] = 1;
+      trk_seq[p] = f.seq;
+      ann_in++;
+      for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+        int w = p * RSF_NUM_CLASSES + c;
+        win_applied[w] = 0;
+        win_event[w] = cycle;
+        exp_sync_seq[w].delete();
+        exp_sync_due[w].delete();
+        exp_echo_due[w] = -1;
+        exp_resync_due[w] = -1;
+        resync_ok_epoch[w] = -1;
+        if (src_synced[w]) begin
+          src_synced[w] = 0;
+          src_event[w] = cycle;
+          src_old_epoch[w] = -1;
+          src_epoch[w] = -1;
+        end
+      end
+      return;
+    end
+
+    if (trk_valid[p] && !seq_ahead(f.seq, trk_seq[p])) begin
+      exp_stale++;
+      return;
+    end
+    trk_valid[p] = 1;
+    trk_seq[p] = f.seq;
+
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      int w = p * RSF_NUM_CLASSES + c;
+      if (m.req_valid[c]) begin
+        if (m.req_sync[c] && (!win_applied[w] || m.req_epoch[c] != win_epoch[w])) begin
+          win_applied[w] = 1;
+          win_epoch[w] = m.req_epoch[c];
+          win_next[w] = m.req_next[c];
+          win_end[w] = m.req_end[c];
+          win_backlog[w] = m.req_backlog[c];
+          win_end_old[w] = m.req_end[c];
+          win_qend_old[w] = seq_add(m.req_next[c], m.req_backlog[c]);
+          win_update[w] = cycle;
+          exp_sync_seq[w].push_back(m.req_next[c]);
+          exp_sync_due[w].push_back(cycle + 32);
+          exp_echo_epoch[w] = m.req_epoch[c];
+          exp_echo_due[w] = cycle + 2 * refresh + 512;
+          exp_resync_due[w] = -1;
+        end else if (!win_applied[w] ||
+                     (!m.req_sync[c] && seq_ahead(m.req_next[c], vif_limit(w)))) begin
+          exp_resync_epoch[w] = m.req_epoch[c];
+          resync_ok_epoch[w] = m.req_epoch[c];
+          if (exp_resync_due[w] < 0) exp_resync_due[w] = cycle + 2 * refresh + 512;
+        end else begin
+          win_end_old[w] = win_end[w];
+          win_qend_old[w] = seq_add(win_next[w], win_backlog[w]);
+          win_next[w] = m.req_next[c];
+          win_end[w] = m.req_end[c];
+          win_backlog[w] = m.req_backlog[c];
+          win_update[w] = cycle;
+        end
+      end
+
+      // source role of the unit
+      if (m.gnt_valid[c]) begin
+        int v = w;
+        if (m.gnt_resync[c]) begin
+          if (src_synced[v] && m.gnt_epoch[c] == src_epoch[v]) begin
+            src_synced[v] = 0;
+            src_event[v] = cycle;
+            src_old_epoch[v] = src_epoch[v];
+            src_epoch[v] = -1;
+          end
+        end else if (src_epoch[v] < 0 || m.gnt_epoch[c] != src_epoch[v]) begin
+        end else if (!src_synced[v]) begin
+          src_synced[v] = 1;
+          src_limit[v] = m.gnt_limit[c];
+          src_event[v] = cycle;
+        end else if (seq_ahead(m.gnt_limit[c], src_limit[v])) begin
+          src_limit[v] = m.gnt_limit[c];
+        end
+      end
+    end
+  endfunction
+
+  function int vif_limit(int w);
+    return int'(vif.crd_win_limit[RSF_SEQ_W*w+:RSF_SEQ_W]);
+  endfunction
+
+  function int vif_next_seq(int v);
+    return int'(vif.crd_voq_next_seq[RSF_SEQ_W*v+:RSF_SEQ_W]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks on the unit outputs, once per cycle after the clock edge
+
+  function void observe();
+    bit quiet = vif.crd_quiet;
+    int reserved = 0;
+    bit be_grant = 0;
+
+    if (vif.crd_chk !== '0) fail($sformatf("crd_chk = %b with no fault injected", vif.crd_chk));
+
+    // next_seq per sent cell
+    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
+      int seen = vif_next_seq(v);
+      if (!ns_init) ns[v] = seen;
+      else if (seen != ns[v]) begin
+        fail($sformatf("VOQ %0d next_seq %0d, model %0d", v, seen, ns[v]));
+        ns[v] = seen;
+      end
+      ns_ring[v][cycle%64] = ns[v];
+    end
+    ns_init = 1;
+
+    // quiet period
+    if (enabled && cycle == enable_cycle + 2 && !quiet) fail("crd_quiet low right after enable");
+    if (enabled && quiet_end < 0 && !quiet && cycle > enable_cycle + 1) begin
+      quiet_end = cycle;
+      if (cycle - enable_cycle < quiet_len - 4 || cycle - enable_cycle > quiet_len + 16)
+        fail($sformatf("quiet period lasted %0d cycles, csr_quiet %0d", cycle - enable_cycle,
+                       quiet_len));
+    end
+    if (enabled && quiet_end >= 0 && quiet) fail("crd_quiet rose again after the quiet period");
+
+    // eligibility
+    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
+      if (!vif.crd_voq_elig[v]) continue;
+      elig_seen++;
+      if (quiet) fail($sformatf("VOQ %0d eligible during the quiet period", v));
+      if (!class_is_credit(v % RSF_NUM_CLASSES))
+        fail($sformatf("VOQ %0d eligible in scheduled mode", v));
+      if (cond_hist[v][2:0] == 0 && cycle - src_event[v] > SETTLE)
+        fail($sformatf("VOQ %0d eligible, model: synced %0d limit %0d next_seq %0d head_len %0d cells %0d",
+                       v, src_synced[v], src_limit[v], ns[v], drv_head[v], drv_cells[v]));
+    end
+
+    // sync pulses
+    if (vif.crd_win_sync_valid) begin
+      int w = int'(vif.crd_win_sync_win);
+      int s = int'(vif.crd_win_sync_seq);
+      sync_pulses++;
+      if (exp_sync_seq[w].size() == 0)
+        fail($sformatf("unexpected sync of window %0d to %0d", w, s));
+      else begin
+        if (exp_sync_seq[w][0] != s)
+          fail($sformatf("window %0d synced to %0d, request carried %0d", w, s, exp_sync_seq[w][0]));
+        void'(exp_sync_seq[w].pop_front());
+        void'(exp_sync_due[w].pop_front());
+      end
+      // the limit may follow the pulse by one cycle
+      if (vif_limit(w) != s) sync_lim_check[w] = s;
+      lim_prev[w] = s;
+      win_event[w] = cycle;
+      win_gen[w]++;
+      freed[w] = s;
+      foreach (present[w][k]) present[w][k] = 0;
+    end
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      if (sync_lim_check[w] >= 0 && !(vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w)) begin
+        if (vif_limit(w) != sync_lim_check[w])
+          fail($sformatf("window %0d limit %0d after its sync to %0d", w, vif_limit(w), sync_lim_check[w]));
+        sync_lim_check[w] = -1;
+      end
+    end
+    for (int w = 0; w < RSF_NUM_WIN; w++)
+      if (exp_sync_due[w].size() != 0 && cycle > exp_sync_due[w][0]) begin
+        fail($sformatf("window %0d never synced to %0d", w, exp_sync_seq[w][0]));
+        void'(exp_sync_seq[w].pop_front());
+        void'(exp_sync_due[w].pop_front());
+      end
+
+    // window state
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      bit synced = vif.crd_win_synced[w];
+      bit settled = cycle - win_event[w] > SETTLE && cycle - win_update[w] > SETTLE;
+      if (settled && synced != win_applied[w] && exp_sync_seq[w].size() == 0)
+        fail($sformatf("window %0d synced %0d, model %0d", w, synced, win_applied[w]));
+      if (synced && cycle - win_event[w] > 2) begin
+        int span = seq_dist(freed[w], vif_limit(w));
+        if (span > RSF_WINDOW)
+          fail($sformatf("window %0d limit %0d freed %0d breaks the window", w, vif_limit(w), freed[w]));
+        reserved += span;
+      end
+      if (settled && synced && win_applied[w] &&
+          int'(vif.crd_win_src_next[RSF_SEQ_W*w+:RSF_SEQ_W]) != win_next[w])
+        fail($sformatf("window %0d src_next %0d, last request %0d", w,
+                       int'(vif.crd_win_src_next[RSF_SEQ_W*w+:RSF_SEQ_W]), win_next[w]));
+    end
+    if (reserved > credit_space())
+      fail($sformatf("reserved space %0d over the credit space %0d", reserved, credit_space()));
+
+    // grants
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      int lim = vif_limit(w);
+      if (vif.crd_win_synced[w] && syn_prev[w] && lim != lim_prev[w]
+          && !(vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w))
+        check_grant(w, lim_prev[w], lim, reserved, be_grant);
+      lim_prev[w] = lim;
+      syn_prev[w] = vif.crd_win_synced[w];
+    end
+    update_gc_ready(reserved, be_grant);
+
+    // stale cells and restarts
+    if (vif.crd_drop_evt[0]) begin
+      seen_stale++;
+      if (verbose) $display("[%0d] stale drop %0d, model %0d", cycle, seen_stale, exp_stale);
+    end
+    if (vif.crd_peer_restart_evt) restart_evts++;
+
+    // expectations with a deadline
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      if (exp_echo_due[w] >= 0 && cycle > exp_echo_due[w]) begin
+        fail($sformatf("no grant echoing epoch %0d for window %0d", exp_echo_epoch[w], w));
+        exp_echo_due[w] = -1;
+      end
+      if (exp_resync_due[w] >= 0 && cycle > exp_resync_due[w]) begin
+        fail($sformatf("no resync for window %0d", w));
+        exp_resync_due[w] = -1;
+      end
+    end
+
+    // cadence of control cells
+    if (enabled)
+      for (int p = 0; p < RSF_NUM_EP; p++) begin
+        if (!peer_enabled(p)) continue;
+        if (quiet_end < 0) begin
+          for (int pl = 0; pl < RSF_NUM_PLANES; pl++)
+            if (plane_active[pl] && cycle - max2(last_ann[p][pl], enable_cycle) > ANN_PERIOD + 96) begin
+              fail($sformatf("no restart announcement to peer %0d on plane %0d for %0d cycles", p, pl,
+                             cycle - max2(last_ann[p][pl], enable_cycle)));
+              last_ann[p][pl] = cycle;
+            end
+        end else if (cycle - max2(last_take[p], quiet_end) > refresh + 160) begin
+          fail($sformatf("no control cell to peer %0d for %0d cycles", p,
+                         cycle - max2(last_take[p], quiet_end)));
+          last_take[p] = cycle;
+        end
+      end
+  endfunction
+
+  function int max2(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // One limit advance of a synced window, classified as completion or extra grant
+  function void check_grant(int w, int old_lim, int new_lim, int reserved, ref bit be_grant);
+    int delta = seq_dist(old_lim, new_lim);
+    int end_now = win_end[w];
+    int qend_now = seq_add(win_next[w], win_backlog[w]);
+    bit recent = cycle - win_update[w] <= SETTLE;
+    bit completion;
+    grants_seen++;
+    if (delta == 0 || delta >= RSF_SEQ_HALF) begin
+      fail($sformatf("window %0d limit moved back from %0d to %0d", w, old_lim, new_lim));
+      return;
+    end
+    if (delta % RSF_GRANT_UNIT != 0)
+      fail($sformatf("window %0d grant of %0d cells is not whole units", w, delta));
+    completion = seq_ahead(end_now, old_lim) || (recent && seq_ahead(win_end_old[w], old_lim));
+    if (!completion) begin
+      bit demand = seq_ahead(qend_now, seq_add(new_lim, -RSF_GRANT_UNIT))
+                || (recent && seq_ahead(win_qend_old[w], seq_add(new_lim, -RSF_GRANT_UNIT)));
+      if (!demand)
+        fail($sformatf("window %0d extra grant %0d -> %0d without demand (queue end %0d)", w,
+                       old_lim, new_lim, qend_now));
+      if (credit_space() - reserved < RSF_COMPL_RESERVE)
+        fail($sformatf("window %0d extra grant to %0d leaves %0d cells, under the reserve", w, new_lim,
+                       credit_space() - reserved));
+    end
+    if (!class_is_gc(w % RSF_NUM_CLASSES)) be_grant = 1;
+  endfunction
+
+  // A best-effort grant while a guaranteed window has waited long with a grantable demand
+  function void update_gc_ready(int reserved, bit be_grant);
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      bit ready = 0;
+      int lim = vif_limit(w);
+      if (class_is_gc(w % RSF_NUM_CLASSES) && vif.crd_win_synced[w] && win_applied[w]
+          && cycle - win_update[w] > SETTLE) begin
+        int span = seq_dist(freed[w], lim);
+        if (seq_ahead(win_end[w], lim)) begin
+          int add = (seq_dist(lim, win_end[w]) + 3) / 4 * 4;
+          ready = span + add <= RSF_WINDOW && reserved + add <= credit_space();
+        end else if (seq_ahead(seq_add(win_next[w], win_backlog[w]), lim)) begin
+          ready = span + RSF_GRANT_UNIT <= RSF_WINDOW
+               && credit_space() - reserved - RSF_GRANT_UNIT >= RSF_COMPL_RESERVE;
+        end
+      end
+      if (!ready) gc_ready_since[w] = -1;
+      else if (gc_ready_since[w] < 0) gc_ready_since[w] = cycle;
+      if (be_grant && ready && cycle - gc_ready_since[w] > 64)
+        fail($sformatf("best-effort grant while guaranteed window %0d has waited %0d cycles (limit %0d freed %0d next %0d end %0d backlog %0d reserved %0d)",
+                       w, cycle - gc_ready_since[w], lim, freed[w], win_next[w], win_end[w], win_backlog[w], reserved));
+    end
+  endfunction
+
+  // Control cell taken from the unit
+  function void check_take();
+    crd_msg m = new();
+    int p = int'(vif.crd_ctl_peer);
+    int hold = cycle - pres_cycle;
+    bit quiet = vif.crd_quiet;
+    m.unpack(vif.crd_ctl_payload);
+    takes++;
+
+    if (!peer_enabled(p)) fail($sformatf("control cell to disabled peer %0d", p));
+    if (vif.crd_ctl_plane_mask == 0 || (vif.crd_ctl_plane_mask & ~plane_active) != 0)
+      fail($sformatf("control cell plane mask %b, active planes %b", vif.crd_ctl_plane_mask,
+                     plane_active));
+    if (cycle - last_take[p] < CTL_SPACING)
+      fail($sformatf("control cells to peer %0d only %0d cycles apart", p, cycle - last_take[p]));
+    last_take[p] = cycle;
+
+    if (quiet || (quiet_end >= 0 && cycle - quiet_end < 8 && m.restart)) begin
+      if (quiet && !m.restart) fail($sformatf("control cell to peer %0d in the quiet period is no announcement", p));
+      if (m.has_content()) fail($sformatf("announcement to peer %0d carries requests or grants", p));
+      for (int pl = 0; pl < RSF_NUM_PLANES; pl++)
+        if (vif.crd_ctl_plane_mask[pl]) last_ann[p][pl] = cycle;
+      return;
+    end
+    if (m.restart) fail($sformatf("announcement to peer %0d after the quiet period", p));
+
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      int v = p * RSF_NUM_CLASSES + c;
+      int w = v;
+      bit settled = cycle - src_event[v] > hold + SETTLE;
+      if (m.req_valid[c]) begin
+        if (!class_is_credit(c)) fail($sformatf("request for VOQ %0d in scheduled mode", v));
+        if (settled && m.req_sync[c] == src_synced[v])
+          fail($sformatf("request for VOQ %0d has sync %0d, model synced %0d", v, m.req_sync[c],
+                         src_synced[v]));
+        if (m.req_sync[c] && !src_synced[v]) begin
+          if (src_epoch[v] < 0) begin
+            if (src_old_epoch[v] >= 0 && m.req_epoch[c] == src_old_epoch[v])
+              fail($sformatf("VOQ %0d kept epoch %0d after a resync", v, m.req_epoch[c]));
+            src_epoch[v] = m.req_epoch[c];
+          end else if (m.req_epoch[c] != src_epoch[v])
+            fail($sformatf("VOQ %0d sync epoch changed from %0d to %0d without a resync", v,
+                           src_epoch[v], m.req_epoch[c]));
+        end
+        if (hold < 40) begin
+          int oldest = ns_ring[v][(cycle-hold-16+6400)%64];
+          if (seq_dist(m.req_next[c], ns[v]) > seq_dist(oldest, ns[v]))
+            fail($sformatf("request for VOQ %0d next_seq %0d, unit next_seq %0d", v, m.req_next[c],
+                           ns[v]));
+        end
+        if (seq_dist(m.req_next[c], m.req_end[c]) > RSF_MAX_PKT_CELLS)
+          fail($sformatf("request for VOQ %0d pkt_end %0d too far past next_seq %0d", v,
+                         m.req_end[c], m.req_next[c]));
+      end
+      if (m.gnt_valid[c]) begin
+        if (m.gnt_resync[c]) begin
+          resyncs_seen++;
+          if (resync_ok_epoch[w] < 0 || m.gnt_epoch[c] != resync_ok_epoch[w])
+            fail($sformatf("resync for window %0d with epoch %0d and no reason", w, m.gnt_epoch[c]));
+          if (exp_resync_due[w] >= 0 && m.gnt_epoch[c] == exp_resync_epoch[w]) exp_resync_due[w] = -1;
+        end else begin
+          int lim = vif_limit(w);
+          if (!vif.crd_win_synced[w]) fail($sformatf("grant for unsynced window %0d", w));
+          else if (cycle - win_event[w] > hold + SETTLE && m.gnt_epoch[c] != win_epoch[w])
+            fail($sformatf("grant for window %0d with epoch %0d, applied %0d", w, m.gnt_epoch[c],
+                           win_epoch[w]));
+          if (seq_dist(m.gnt_limit[c], lim) > 2 * RSF_WINDOW)
+            fail($sformatf("grant for window %0d carries limit %0d, window limit %0d", w,
+                           m.gnt_limit[c], lim));
+          if (exp_echo_due[w] >= 0 && m.gnt_epoch[c] == exp_echo_epoch[w]) exp_echo_due[w] = -1;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus, decided after the checks of a cycle
+
+  function void drive();
+    // VOQ view, a pop shows in the cycle after it
+    if (pop_prev >= 0) begin
+      popped[pop_prev]++;
+      if (popped[pop_prev] == pkts[pop_prev][0]) begin
+        void'(pkts[pop_prev].pop_front());
+        popped[pop_prev] = 0;
+      end
+      pop_prev = -1;
+    end
+    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
+      int total = -popped[v];
+      if (pkt_pct != 0 && class_is_credit(v % RSF_NUM_CLASSES) && peer_enabled(v / RSF_NUM_CLASSES)
+          && pkts[v].size() < 6 && $urandom_range(9999) < pkt_pct)
+        pkts[v].push_back(rand_range(1, max_len));
+      foreach (pkts[v][k]) total += pkts[v][k];
+      drv_cells[v] = total;
+      drv_head[v] = pkts[v].size() != 0 ? pkts[v][0] : 0;
+      cells_bus[RSF_VOQ_CNT_W*v+:RSF_VOQ_CNT_W] = RSF_VOQ_CNT_W'(total);
+      head_bus[RSF_SIZE_W*v+:RSF_SIZE_W] = RSF_SIZE_W'(drv_head[v]);
+    end
+
+    // control cells toward the unit, one per cycle
+    for (int k = to_dut.size() - 1; k >= 0; k--)
+      if (to_dut[k].due <= cycle) begin
+        rx_fifo.push_back(to_dut[k]);
+        to_dut.delete(k);
+      end
+    vif.spr_ctl_rx_valid = 0;
+    if (rx_fifo.size() != 0) begin
+      crd_flight f = rx_fifo.pop_front();
+      vif.spr_ctl_rx_valid = 1;
+      vif.spr_ctl_rx_src = RSF_EP_W'(f.peer);
+      vif.spr_ctl_rx_seq = RSF_SEQ_W'(f.seq);
+      vif.spr_ctl_rx_payload = f.payload;
+      if (verbose) $display("[%0d] rx from %0d seq %0d restart %0d", cycle, f.peer, f.seq, f.payload[RSF_CTL_RESTART]);
+      model_rx(f);
+    end
+
+    // eligibility the unit may show next
+    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
+      bit cond = class_is_credit(v % RSF_NUM_CLASSES) && src_synced[v] && quiet_end >= 0
+              && drv_cells[v] != 0 && seq_dist(ns[v], src_limit[v]) < RSF_SEQ_HALF
+              && seq_dist(ns[v], src_limit[v]) >= drv_head[v];
+      cond_hist[v] = {cond_hist[v][6:0], cond};
+    end
+
+    // taking control cells
+    vif.spr_ctl_ready = 0;
+    if (vif.crd_ctl_valid && !ready_prev && $urandom_range(99) < ready_pct) begin
+      crd_flight f = new();
+      check_take();
+      vif.spr_ctl_ready = 1;
+      f.peer = int'(vif.crd_ctl_peer);
+      f.seq = tx_seq[f.peer];
+      f.payload = vif.crd_ctl_payload;
+      f.due = cycle + pick_latency();
+      tx_seq[f.peer] = seq_add(tx_seq[f.peer], 1);
+      if (loss_pct == 0 || $urandom_range(99) >= loss_pct) to_peer.push_back(f);
+    end
+    if (!vif.crd_ctl_valid || ready_prev || vif.spr_ctl_ready) pres_cycle = cycle + 1;
+    ready_prev = vif.spr_ctl_ready;
+
+    // deliveries to peers
+    for (int k = to_peer.size() - 1; k >= 0; k--)
+      if (to_peer[k].due <= cycle) begin
+        peers[to_peer[k].peer].receive(to_peer[k].seq, to_peer[k].payload);
+        to_peer.delete(k);
+      end
+    for (int k = dat_due.size() - 1; k >= 0; k--)
+      if (dat_due[k] <= cycle) begin
+        peers[dat_peer[k]].data_cell(dat_class[k], dat_seq[k]);
+        dat_due.delete(k);
+        dat_peer.delete(k);
+        dat_class.delete(k);
+        dat_seq.delete(k);
+      end
+    for (int p = 0; p < RSF_NUM_EP; p++) if (peer_enabled(p)) peers[p].step(cycle);
+
+    // spray engine
+    vif.spr_sent_valid = 0;
+    if (spray_auto) spray_step();
+
+    // resequencing memory
+    for (int k = arr_due.size() - 1; k >= 0; k--)
+      if (arr_due[k] <= cycle) begin
+        int w = arr_win[k];
+        if (arr_gen[k] == win_gen[w] && vif.crd_win_synced[w]) begin
+          if (seq_dist(freed[w], arr_seq[k]) >= seq_dist(freed[w], vif_limit(w)))
+            fail($sformatf("granted cell %0d of window %0d outside freed %0d limit %0d", arr_seq[k], w,
+                           freed[w], vif_limit(w)));
+          else present[w][arr_seq[k]] = 1;
+        end
+        arr_due.delete(k);
+        arr_win.delete(k);
+        arr_seq.delete(k);
+        arr_gen.delete(k);
+      end
+    if (rob_auto)
+      for (int w = 0; w < RSF_NUM_WIN; w++)
+        if (present[w][freed[w]] && $urandom_range(2) == 0) begin
+          present[w][freed[w]] = 0;
+          freed[w] = seq_add(freed[w], 1);
+          cells_freed++;
+        end
+    for (int w = 0; w < RSF_NUM_WIN; w++) freed_bus[RSF_SEQ_W*w+:RSF_SEQ_W] = RSF_SEQ_W'(freed[w]);
+
+    vif.ing_voq_cells = cells_bus;
+    vif.ing_voq_head_len = head_bus;
+    vif.rob_win_freed = freed_bus;
+    vif.sm_tv_req = (cycle % 512) == 100;
+  endfunction
+
+  function void spray_step();
+    if (spray_voq < 0 && !vif.crd_quiet) begin
+      int best = -1;
+      for (int tier = 0; tier < 2 && best < 0; tier++)
+        for (int k = 0; k < RSF_NUM_VOQ; k++) begin
+          int v = (rr_ptr + k) % RSF_NUM_VOQ;
+          if (vif.crd_voq_elig[v] && class_is_gc(v % RSF_NUM_CLASSES) == (tier == 0)
+              && drv_cells[v] != 0 && cycle - last_pop[v] > 6 && pop_prev != v) begin
+            best = v;
+            break;
+          end
+        end
+      if (best >= 0) begin
+        spray_voq = best;
+        spray_left = drv_head[best];
+        spray_next = cycle;
+        rr_ptr = (best + 1) % RSF_NUM_VOQ;
+      end
+    end
+    if (spray_voq >= 0 && cycle >= spray_next) begin
+      int v = spray_voq;
+      int p = v / RSF_NUM_CLASSES;
+      vif.spr_sent_valid = 1;
+      vif.spr_sent_voq = RSF_VOQ_W'(v);
+      dat_due.push_back(cycle + pick_latency());
+      dat_peer.push_back(p);
+      dat_class.push_back(v % RSF_NUM_CLASSES);
+      dat_seq.push_back(ns[v]);
+      ns[v] = seq_add(ns[v], 1);
+      last_pop[v] = cycle;
+      pop_prev = v;
+      spray_left--;
+      spray_next = cycle + rand_range(4, 18);
+      if (spray_left == 0) begin
+        spray_voq = -1;
+        pkts_sent++;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+
+  task reset_and_enable(int idle);
+    vif.rst_n = 0;
+    vif.csr_enable = 0;
+    vif.csr_ep_id = RSF_EP_W'(ep_id);
+    vif.csr_ep_count = RSF_EPCNT_W'(ep_count);
+    vif.csr_peer_en = peer_en;
+    vif.csr_class_mode = class_mode;
+    vif.csr_refresh = RSF_TMO_W'(refresh);
+    vif.csr_quiet = RSF_TMO_W'(quiet_len);
+    vif.csr_quantum = quantum;
+    vif.csr_drain_rate = RSF_TMO_W'(drain_rate);
+    vif.csr_sched_part = RSF_PART_W'(sched_part);
+    vif.ing_voq_cells = '0;
+    vif.ing_voq_head_len = '0;
+    vif.spr_sent_valid = 0;
+    vif.spr_sent_voq = '0;
+    vif.spr_ctl_ready = 0;
+    vif.spr_ctl_rx_valid = 0;
+    vif.spr_ctl_rx_src = '0;
+    vif.spr_ctl_rx_seq = '0;
+    vif.spr_ctl_rx_payload = '0;
+    vif.spr_plane_active = plane_active;
+    vif.rob_win_freed = '0;
+    vif.sm_kill = 0;
+    vif.sm_latent = 0;
+    vif.sm_tv_req = 0;
+    cells_bus = '0;
+    head_bus = '0;
+    freed_bus = '0;
+    repeat (5) @(negedge vif.clk);
+    vif.rst_n = 1;
+    repeat (idle) begin
+      @(negedge vif.clk);
+      cycle++;
+      if (vif.crd_ctl_valid) fail("control cell while disabled");
+      if (vif.crd_voq_elig != 0) fail("eligible VOQ while disabled");
+    end
+    vif.csr_enable = 1;
+    enabled = 1;
+    enable_cycle = cycle + 1;
+    for (int p = 0; p < RSF_NUM_EP; p++) begin
+      peers[p].restart(cycle, 0);
+      peers[p].pkt_pct = pkt_pct / 10;
+      peers[p].max_len = max_len;
+      // peers leave their own quiet period after the unit so that none of their requests lands in its quiet period
+      peers[p].quiet_until = cycle + quiet_len + rand_range(230, 400);
+    end
+  endtask
+
+  task run(int cycles);
+    repeat (cycles) begin
+      @(negedge vif.clk);
+      cycle++;
+      observe();
+      drive();
+    end
+  endtask
+
+  function void final_checks();
+    if (seen_stale != exp_stale)
+      fail($sformatf("stale control cell drops %0d, expected %0d", seen_stale, exp_stale));
+    if (ann_in != 0 && restart_evts == 0) fail("peer restart announcements never reported");
+    $display("%s: %0d control cells taken, %0d sync pulses, %0d grants, %0d resyncs, %0d packets sent, %0d cells freed, %0d stale drops",
+             name, takes, sync_pulses, grants_seen, resyncs_seen, pkts_sent, cells_freed, seen_stale);
+  endfunction
+
+  function void finish();
+    final_checks();
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+  endfunction
+endclass
