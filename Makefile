@@ -47,11 +47,12 @@ model:
 	@set -e; mkdir -p $(BUILD)/model; for model in $(MODELS); do \
 	  name=$$(basename $$model .m); \
 	  echo "model $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$model; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 \
 	    || { tail -30 $(BUILD)/model/$$name.log; echo "model $$name failed or timed out"; exit 1; }; \
-	  tail -5 $(BUILD)/model/$$name.log; \
+	  grep -q "No error found" $(BUILD)/model/$$name.log; \
+	  grep "states, " $(BUILD)/model/$$name.log; \
 	done
 
 # deliberate one-line faults
@@ -84,6 +85,28 @@ faultsim:
 	  $(FAULTSIM_VENV)/bin/pip install -q kyupy==0.0.6; }
 	yosys -q -l $(BUILD)/faultsim/yosys.log -c syn/faultsim.tcl
 	$(FAULTSIM_VENV)/bin/python scripts/faultsim.py
+
+# full fault-injection campaign of 10,000 flips, outside CI
+
+CAMPAIGN_DIR := $(BUILD)/campaign
+CAMPAIGN_FLIPS ?= 10000
+
+.PHONY: campaign inject-sites
+
+campaign:
+	mkdir -p $(CAMPAIGN_DIR)
+	verilator --binary --timing --assert -Wall -j 2 --top-module tb_top_fault_campaign \
+	  rtl/lint.vlt dv/verilator_tb.vlt -f dv/top/top_fault_campaign/test.f \
+	  -Mdir $(CAMPAIGN_DIR)/obj -o sim > $(CAMPAIGN_DIR)/build.log 2>&1 \
+	  || { tail -30 $(CAMPAIGN_DIR)/build.log; exit 1; }
+	$(CAMPAIGN_DIR)/obj/sim +flips=$(CAMPAIGN_FLIPS) > $(CAMPAIGN_DIR)/run.log 2>&1; \
+	  grep -E '^(MISS|unit|latency|FSM|flips|TARGET)' $(CAMPAIGN_DIR)/run.log; \
+	  grep -q '^TEST PASSED$$' $(CAMPAIGN_DIR)/run.log
+
+# regenerate the committed injection sites after a change to the RTL hierarchy
+
+inject-sites:
+	scripts/gen_inject.py
 
 # stock OpenROAD flow, outside CI
 

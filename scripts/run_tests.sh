@@ -4,53 +4,96 @@ set -uo pipefail
 
 only="${1:-}"
 jobs="${JOBS:-4}"
+build_jobs="${BUILD_JOBS:-$(nproc)}"
 limit="${TEST_TIMEOUT:-900}"
+build_limit="${BUILD_TIMEOUT:-1800}"
 list=dv/tests.list
 known_list=dv/known_failures.list
 out=build/test
 
 mkdir -p "$out"
 
-run_one() {
-  local name="$1" folder="$2" seed="$3"
-  local dir="$out/$name"
-  local status
+# A test line is "name folder seed" with its own top module tb_<name> in the
+# folder, or "name folder seed top" when several tests share the build of
+# <folder>/<top>.sv and the test is picked at run time with +test=<name>.
+build_dir() {
+  local name="$1" folder="$2" top="$3"
+  if [ "$top" = "-" ]; then
+    echo "$out/$name/obj"
+  else
+    echo "$out/shared_$(echo "$folder" | tr '/' '_')_$top"
+  fi
+}
+
+build_one() {
+  local folder="$1" top="$2" dir="$3"
   mkdir -p "$dir"
-  rm -f "$dir/result"
-  if [ ! -f "$folder/tb_$name.sv" ] || [ ! -f "$folder/test.f" ]; then
-    echo "MISSING" > "$dir/result"
+  rm -f "$dir/built"
+  if [ ! -f "$folder/$top.sv" ] || [ ! -f "$folder/test.f" ]; then
+    echo "missing $folder/$top.sv or $folder/test.f" > "$dir/build.log"
     return
   fi
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wall -j 2 ${EXTRA_VERILATOR_FLAGS:-} \
-      --top-module "tb_$name" rtl/lint.vlt dv/verilator_tb.vlt -f "$folder/test.f" \
-      -Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
-    echo "BUILD" > "$dir/result"
-    return
-  fi
-  timeout "$limit" "$dir/obj/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" > "$dir/run.log" 2>&1
-  status=$?
-  if [ "$status" -eq 124 ]; then
-    echo "TIMEOUT" > "$dir/result"
-  elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED$' "$dir/run.log" \
-      && ! grep -qE '%Error|Assertion failed' "$dir/run.log"; then
-    echo "PASS" > "$dir/result"
-  else
-    echo "FAIL" > "$dir/result"
+  if timeout "$build_limit" verilator --binary --timing --assert -Wall -j "$build_jobs" \
+      ${EXTRA_VERILATOR_FLAGS:-} --top-module "$top" rtl/lint.vlt dv/verilator_tb.vlt \
+      -f "$folder/test.f" -Mdir "$dir" -o sim > "$dir/build.log" 2>&1; then
+    touch "$dir/built"
   fi
 }
-export -f run_one
-export out limit
 
-# name folder seed, blank lines and # comments skipped
-selected=$(sed -e 's/#.*//' "$list" | awk -v only="$only" 'NF == 3 && (only == "" || $1 == only)')
+run_one() {
+  local name="$1" folder="$2" seed="$3" top="$4" dir="$5"
+  local status
+  mkdir -p "$out/$name"
+  rm -f "$out/$name/result"
+  if [ ! -f "$dir/built" ]; then
+    echo "BUILD" > "$out/$name/result"
+    return
+  fi
+  local select=""
+  if [ "$top" != "-" ]; then
+    select="+test=$name"
+  fi
+  timeout "$limit" "$dir/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" $select \
+    > "$out/$name/run.log" 2>&1
+  status=$?
+  if [ "$status" -eq 124 ]; then
+    echo "TIMEOUT" > "$out/$name/result"
+  elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED$' "$out/$name/run.log" \
+      && ! grep -qE '%Error|Assertion failed' "$out/$name/run.log"; then
+    echo "PASS" > "$out/$name/result"
+  else
+    echo "FAIL" > "$out/$name/result"
+  fi
+}
+export -f build_one run_one
+export out limit build_limit build_jobs
+
+# name folder seed [top], blank lines and # comments skipped
+selected=$(sed -e 's/#.*//' "$list" \
+  | awk -v only="$only" '(NF == 3 || NF == 4) && (only == "" || $1 == only) {
+      top = (NF == 4) ? $4 : "-"; print $1, $2, $3, top }')
 if [ -z "$selected" ]; then
   echo "no test selected${only:+ for $only}"
   echo "0 passed, 0 failed"
   exit 1
 fi
 
-echo "$selected" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+# Builds first, one per test or per shared top, then the runs
+plan=""
+while read -r name folder seed top; do
+  dir=$(build_dir "$name" "$folder" "$top")
+  btop="$top"
+  if [ "$top" = "-" ]; then
+    btop="tb_$name"
+  fi
+  plan+="$name $folder $seed $top $dir $btop"$'\n'
+done <<< "$selected"
+
+echo -n "$plan" | awk 'NF == 6 {print $2, $6, $5}' | sort -u \
+  | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _
+echo -n "$plan" | awk 'NF == 6 {print $1, $2, $3, $4, $5}' \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 known=""
 if [ -f "$known_list" ]; then
@@ -59,7 +102,7 @@ fi
 
 passed=0
 failed=0
-while read -r name folder seed; do
+while read -r name folder seed top; do
   result=$(cat "$out/$name/result" 2>/dev/null || echo "NORESULT")
   is_known=0
   if echo "$known" | grep -qx "$name"; then

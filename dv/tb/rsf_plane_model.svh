@@ -1,0 +1,218 @@
+// One switch plane with a FIFO and a credit-controlled link per endpoint
+
+class rsf_plane_model;
+  int index;
+  int lat_min = 20;
+  int lat_max = 200;
+  int skew = 0;
+  int ka_timeout = RSF_DEF_KA_TIMEOUT;
+  bit alive = 1;
+  bit link_to_ep[TB_NUM_EP];
+  bit link_from_ep[TB_NUM_EP];
+  bit ep_in_reset[TB_NUM_EP];
+  rsf_scoreboard sb;
+  longint misrouted;
+  longint dead_link_losses;
+  longint last_dead_link_loss = -1;
+
+  // Endpoint to plane
+  int in_beat[TB_NUM_EP];
+  bit [63:0] in_hdr[TB_NUM_EP];
+  bit [RSF_CELL_BITS-1:0] in_payload[TB_NUM_EP];
+  longint in_start[TB_NUM_EP];
+  int in_credit[TB_NUM_EP];
+  int credit_owed[TB_NUM_EP];
+  int in_silent[TB_NUM_EP];
+
+  // Plane to endpoint
+  rsf_cell out_queue[TB_NUM_EP][$];
+  int out_credit[TB_NUM_EP];
+  rsf_cell out_cell[TB_NUM_EP];
+  int out_beat[TB_NUM_EP];
+
+  // Pins, sampled and driven by the harness
+  bit [31:0] pin_tx_data[TB_NUM_EP];
+  bit pin_tx_valid[TB_NUM_EP];
+  bit pin_rx_credit[TB_NUM_EP];
+  bit [31:0] pin_rx_data[TB_NUM_EP];
+  bit pin_rx_valid[TB_NUM_EP];
+  bit pin_tx_credit[TB_NUM_EP];
+
+  function new(int plane_index, rsf_scoreboard board);
+    index = plane_index;
+    sb = board;
+    for (int e = 0; e < TB_NUM_EP; e++) begin
+      link_to_ep[e]   = 1;
+      link_from_ep[e] = 1;
+    end
+  endfunction
+
+  // Endpoint to plane direction
+  function bit link_ok(int ep);
+    return alive && link_from_ep[ep] && !ep_in_reset[ep];
+  endfunction
+
+  // Plane to endpoint direction
+  function bit link_out_ok(int ep);
+    return alive && link_to_ep[ep] && !ep_in_reset[ep];
+  endfunction
+
+  // Endpoint reset: partial cells vanish and both credit directions start over
+  function void set_endpoint_reset(int ep, bit in_reset);
+    if (in_reset && !ep_in_reset[ep]) begin
+      in_beat[ep] = 0;
+      in_credit[ep] = 0;
+      credit_owed[ep] = 0;
+      out_credit[ep] = 0;
+      out_cell[ep] = null;
+      out_beat[ep] = 0;
+    end
+    if (!in_reset && ep_in_reset[ep]) begin
+      credit_owed[ep] = RSF_RX_BUF_CELLS;
+      in_silent[ep]   = 0;
+    end
+    ep_in_reset[ep] = in_reset;
+  endfunction
+
+  function void kill();
+    alive = 0;
+    for (int e = 0; e < TB_NUM_EP; e++) flush_link(e, "plane killed");
+  endfunction
+
+  function void revive();
+    alive = 1;
+    for (int e = 0; e < TB_NUM_EP; e++) restart_link(e);
+  endfunction
+
+  // Kills the plane-to-endpoint direction, and the other one too unless one_way is set
+  function void kill_link(int ep, bit one_way);
+    link_to_ep[ep] = 0;
+    if (!one_way) link_from_ep[ep] = 0;
+    flush_link(ep, "link killed");
+  endfunction
+
+  function void revive_link(int ep);
+    link_to_ep[ep]   = 1;
+    link_from_ep[ep] = 1;
+    restart_link(ep);
+  endfunction
+
+  function void flush_link(int ep, string why);
+    foreach (out_queue[ep][i]) sb.link_lost(index, out_queue[ep][i], why);
+    out_queue[ep].delete();
+    credit_owed[ep] = 0;
+  endfunction
+
+  // Link restart rule: the plane forgets the credits it held and the silence timer re-advertises its own
+  function void restart_link(int ep);
+    out_credit[ep] = 0;
+    in_silent[ep]  = 0;
+  endfunction
+
+  function void step(longint now);
+    for (int e = 0; e < TB_NUM_EP; e++) begin
+      pin_tx_credit[e] = 0;
+      pin_rx_valid[e]  = 0;
+      pin_rx_data[e]   = 0;
+      if (ep_in_reset[e]) continue;
+      receive(e, now);
+      transmit(e, now);
+    end
+  endfunction
+
+  function void receive(int ep, longint now);
+    if (pin_rx_credit[ep] && link_ok(ep) && out_credit[ep] < RSF_RX_BUF_CELLS) out_credit[ep]++;
+
+    if (pin_tx_valid[ep]) begin
+      in_silent[ep] = 0;
+      if (in_beat[ep] == 0) begin
+        if (in_credit[ep] == 0)
+          sb.error($sformatf("plane %0d: ep%0d started a cell without a link credit", index, ep));
+        else in_credit[ep]--;
+        in_start[ep] = now;
+      end
+      if (in_beat[ep] < RSF_HDR_BEATS) in_hdr[ep][32*(1-in_beat[ep])+:32] = pin_tx_data[ep];
+      else in_payload[ep][32*(in_beat[ep]-RSF_HDR_BEATS)+:32] = pin_tx_data[ep];
+      in_beat[ep]++;
+      if (in_beat[ep] == RSF_CELL_BEATS) begin
+        in_beat[ep] = 0;
+        cell_arrived(ep, now);
+      end
+    end else begin
+      if (in_beat[ep] != 0) begin
+        sb.error($sformatf(
+                 "plane %0d: ep%0d dropped valid after beat %0d of a cell", index, ep, in_beat[ep]
+                 ));
+        in_beat[ep] = 0;
+      end
+      if (link_ok(ep)) begin
+        in_silent[ep]++;
+        if (in_silent[ep] >= ka_timeout) begin
+          in_silent[ep]   = 0;
+          credit_owed[ep] = RSF_RX_BUF_CELLS;
+        end
+      end
+    end
+
+    if (credit_owed[ep] > 0 && link_out_ok(ep)) begin
+      credit_owed[ep]--;
+      pin_tx_credit[ep] = 1;
+      if (in_credit[ep] < RSF_RX_BUF_CELLS) in_credit[ep]++;
+    end
+  endfunction
+
+  function void cell_arrived(int ep, longint now);
+    rsf_cell item = new;
+    int dst;
+    int action;
+    item.hdr = in_hdr[ep];
+    item.payload = in_payload[ep];
+    item.in_plane = index;
+    dst = item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO];
+    if (!link_ok(ep)) begin
+      sb.link_lost(index, item, "plane or link down");
+      return;
+    end
+    credit_owed[ep]++;
+    action = sb.link_in(index, ep, item, now);
+    if (action == 1) begin
+      sb.link_lost(index, item, "injected drop");
+      return;
+    end
+    if (action == 2) begin
+      item.hdr[RSF_HDR_SEQ_LO] = !item.hdr[RSF_HDR_SEQ_LO];
+      item.corrupted = 1;
+    end
+    if (dst >= TB_NUM_EP) begin
+      misrouted++;
+      return;
+    end
+    if (!link_out_ok(dst) && !ep_in_reset[dst]) begin
+      dead_link_losses++;
+      last_dead_link_loss = now;
+      sb.link_lost(index, item, "output link down");
+      return;
+    end
+    item.ready = in_start[ep] + lat_min + skew +
+        (lat_max > lat_min ? $urandom_range(lat_max - lat_min) : 0);
+    out_queue[dst].push_back(item);
+  endfunction
+
+  function void transmit(int ep, longint now);
+    if (out_cell[ep] == null && out_queue[ep].size() > 0 && link_out_ok(
+            ep
+        ) && out_credit[ep] > 0 && out_queue[ep][0].ready <= now) begin
+      out_cell[ep] = out_queue[ep].pop_front();
+      out_beat[ep] = 0;
+      out_credit[ep]--;
+      sb.link_out(index, ep, out_cell[ep], now);
+    end
+    if (out_cell[ep] != null) begin
+      pin_rx_valid[ep] = 1;
+      if (out_beat[ep] < RSF_HDR_BEATS) pin_rx_data[ep] = out_cell[ep].hdr[32*(1-out_beat[ep])+:32];
+      else pin_rx_data[ep] = out_cell[ep].payload[32*(out_beat[ep]-RSF_HDR_BEATS)+:32];
+      out_beat[ep]++;
+      if (out_beat[ep] == RSF_CELL_BEATS) out_cell[ep] = null;
+    end
+  endfunction
+endclass

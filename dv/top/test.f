@@ -1,0 +1,18 @@
+-f rtl/rsf.f
+-f dv/sva.f
+-f dv/tb/tb.f
+dv/top/top_dead_peer/tb_top_dead_peer.sv
+dv/top/top_ep_reset/tb_top_ep_reset.sv
+dv/top/top_hdr_corrupt/tb_top_hdr_corrupt.sv
+dv/top/top_incast/tb_top_incast.sv
+dv/top/top_latent/tb_top_latent.sv
+dv/top/top_link_loss/tb_top_link_loss.sv
+dv/top/top_lost_ctrl/tb_top_lost_ctrl.sv
+dv/top/top_plane_kill/tb_top_plane_kill.sv
+dv/top/top_random/tb_top_random.sv
+dv/top/top_regs/tb_top_regs.sv
+dv/top/top_review1/tb_top_review1.sv
+dv/top/top_seq_wrap/tb_top_seq_wrap.sv
+dv/top/top_smoke/tb_top_smoke.sv
+dv/top/top_throughput/tb_top_throughput.sv
+dv/top/tb_top.sv
