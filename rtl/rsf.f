@@ -1,0 +1,43 @@
++incdir+rtl/include
+-f rtl/lib.f
+
+// ing
+rtl/ing/rsf_ing.v
+rtl/ing/rsf_ing_rx.v
+rtl/ing/rsf_ing_voq.v
+
+// spr
+rtl/spr/rsf_spr.v
+rtl/spr/rsf_spr_health.v
+rtl/spr/rsf_spr_rx.v
+rtl/spr/rsf_spr_sel.v
+rtl/spr/rsf_spr_tx.v
+
+// crd
+rtl/crd/rsf_crd.v
+rtl/crd/rsf_crd_dst.v
+rtl/crd/rsf_crd_msg.v
+rtl/crd/rsf_crd_sched.v
+rtl/crd/rsf_crd_src.v
+
+// cal
+rtl/cal/rsf_cal.v
+
+// rob
+rtl/rob/rsf_rob.v
+rtl/rob/rsf_rob_free.v
+rtl/rob/rsf_rob_win.v
+
+// rsm
+rtl/rsm/rsf_rsm.v
+
+// sm
+rtl/sm/rsf_sm.v
+
+// csr
+rtl/csr/rsf_csr_cnt.v
+rtl/csr/rsf_csr_irq.v
+rtl/csr/rsf_csr.v
+
+// top
+rtl/top/rsf_top.v
