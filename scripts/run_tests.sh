@@ -9,7 +9,7 @@ limit="${TEST_TIMEOUT:-900}"
 build_limit="${BUILD_TIMEOUT:-1800}"
 list=dv/tests.list
 known_list=dv/known_failures.list
-out=build/test
+out="${TEST_OUT:-build/test}"
 
 mkdir -p "$out"
 
