@@ -4,8 +4,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who saw only the
 requirements and the plan, and again later with a second reading of the plan.
-Each row is a case that held, the fix now in the specification and the test
-or run that covers it. Test names are those of the test plan.
+Rows 1 to 10 come from the first review. Rows 11 to 17 come from the second
+reading and from the protocol model. Each row gives the failing case, the fix
+now in the specification and the test or run that covers it. Test names are
+those of ``dv/tests.list``. A test marked planned does not exist yet and is
+described in the test plan under that name.
 
 .. list-table::
    :header-rows: 1
@@ -24,62 +27,63 @@ or run that covers it. Test names are those of the test plan.
      - data corruption
      - Every grant keeps ``limit - freed <= 64``, a cell is accepted only if
        ``seq - freed < 64``, and the full sequence is checked at release.
-     - ``crd_window_bound``, ``model_credit_msgs``
+     - ``top_review1``, ``crd_review``, window bound assertions in
+       ``rsf_crd_sva`` and ``rsf_rob_sva``, ``make model``
    * - 2
      - A request overtaken by its own data on a faster plane had ``next_seq``
        behind ``freed`` and forced repeated resyncs that dropped good packets.
      - livelock
      - Per-peer control sequence, a ``next_seq`` behind ``freed`` is normal,
        resync only for an unsynced window or ``next_seq`` beyond ``limit``.
-     - ``crd_skew_no_resync``, ``crd_stale_control``
+     - ``top_review1``, ``crd_review``, ``top_random``
    * - 3
      - A late copy of a sync request rewound a window after data had started.
      - livelock
      - Sync epoch per flow. A repeat of the applied epoch is a normal request.
-     - ``crd_sync_copies``, ``model_credit_msgs``
+     - ``crd_review``, ``make model``, planned: ``crd_sync_copies``
    * - 4
      - One cycle of host backpressure pushed a scheduled cell and the next
        three off their exact cycles.
      - requirement missed
      - A scheduled cell that cannot start on time is dropped and counted.
        Later cells keep their cycles.
-     - ``sched_host_backpressure``
+     - planned: ``sched_host_backpressure``
    * - 5
      - Scheduled beats cut into a packet of the same source on the same
        ``tid``, and the host closed the packet early.
      - data corruption
      - ``tid`` is the source and ``tdest`` the class, so each (source,
        class) is its own stream.
-     - ``sched_tid_streams``
+     - planned: ``sched_tid_streams``
    * - 6
      - A scheduled VOQ that could not drain reached its cap and held
        ``s_axis_tready`` low for every class.
      - hang
      - Scheduled packets are dropped at ``tlast`` at the cap or while
        unlocked, and never hold the port.
-     - ``sched_plane_down``
+     - planned: ``sched_plane_down``
    * - 7
      - Link credits were never re-established after a plane died, so it
        could never return.
      - hang
      - Link restart rule with re-advertised, saturating credits.
-     - ``plane_kill_mid_packet``, ``plane_link_credit_restart``
+     - ``top_plane_kill``, planned: ``plane_link_credit_restart``
    * - 8
      - A 128-cell scheduled partition could not hold scheduled traffic across
        the D range.
      - requirement limit
      - Partition up to 384 cells and a stated admissible load.
-     - ``sched_exact_release``, ``sched_over_partition``
+     - planned: ``sched_exact_release``, ``sched_over_partition``
    * - 9
      - One off-grid pulse cleared the lock and stopped scheduled traffic.
      - requirement missed
      - Realignment keeps the lock and raises an interrupt.
-     - ``cal_pulse_step``, ``cal_pulse_missing``
+     - ``top_regs``, planned: ``cal_pulse_step``, ``cal_pulse_missing``
    * - 10
      - Two budget figures were off (cell buffer port load, control overhead).
      - figure wrong
      - Figures corrected. Both stay inside capacity.
-     - ``crd_incast`` reports control overhead, full-size synthesis
+     - ``top_throughput`` reports control overhead, ``make synth``
    * - 11
      - A pulse captured one cycle late by the synchronizer counted as off the
        grid. The timebase stepped, a countdown disagreed with the timebase
@@ -87,14 +91,14 @@ or run that covers it. Test names are those of the test plan.
      - availability
      - A pulse within one cycle of the boundary is on the grid. A larger step
        reloads every release countdown.
-     - ``cal_pulse_jitter``, ``cal_pulse_step``
+     - ``top_regs``, planned: ``cal_pulse_jitter``, ``cal_pulse_step``
    * - 12
      - 33 idle flows kept their rounded-up completion grants, 99 of 128 cells,
        and a 32-cell packet from another source could never be granted.
      - hang
      - Idle credit reclaim by resync, with the sync deferred until ``freed``
        reaches ``next_seq``.
-     - ``crd_idle_reclaim``, ``crd_deferred_sync``
+     - planned: ``crd_idle_reclaim``, ``crd_deferred_sync``
    * - 13
      - A class changed from credit to scheduled while credit cells of the
        same source waited at the destination. The scheduled cell joined or
@@ -102,28 +106,28 @@ or run that covers it. Test names are those of the test plan.
      - data corruption
      - A VOQ changing mode is held until the old mode's cells have left the
        destination.
-     - ``sched_mode_change``
+     - planned: ``sched_mode_change``
    * - 14
      - One endpoint lost its link to plane 0 and its peers kept spraying a
        quarter of their cells into it.
      - requirement missed
      - Control cells carry the receive plane mask and rotate over planes.
        Data goes only on planes both ends use.
-     - ``plane_half_link_loss``
+     - ``top_link_loss``
    * - 15
      - A powered-off peer filled its credit VOQ and blocked the host input
        port for all traffic.
      - hang
      - A peer silent for four refresh periods is lost. Its packets are
        dropped and counted and its credit released.
-     - ``crd_peer_lost``
+     - ``top_dead_peer``, planned: ``crd_peer_lost``
    * - 16
      - One-way scheduled traffic kept the transmitter busy, no keepalive
        went out, and a working plane went down again and again.
      - requirement missed
      - A due keepalive takes the next slot without a scheduled cell, and the
        calendar leaves one slot in every 8 free.
-     - ``plane_oneway_sched_keepalive``
+     - planned: ``plane_oneway_sched_keepalive``
    * - 17
      - A message a peer sent before it heard a restart announcement reached
        the restarted endpoint after its quiet period. An old grant with epoch
@@ -132,4 +136,4 @@ or run that covers it. Test names are those of the test plan.
      - A quiet endpoint drops everything but announcements, and the quiet
        period covers twice the worst plane latency after the announcements
        relied upon.
-     - ``crd_quiet_drops_old``, ``model_credit_msgs``
+     - ``make model``, planned: ``crd_quiet_drops_old``

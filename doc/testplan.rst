@@ -2,165 +2,449 @@
 Test plan
 =========
 
-Every test is self-checking against the transaction-level reference model or
-an independent implementation, runs on fixed seeds, and is listed with what it
-must show. Unit tests run the unit alone. Top-level tests run four endpoint
-instances over the four-plane model with random latency of 20 to 200 cycles
-unless stated.
+We verify Ralstonite-FAB at three levels. The primitives in ``rtl/lib`` and
+the two hardest units, ``rsf_crd`` and ``rsf_rob``, have testbenches of their
+own, each with a reference model of the unit. The top-level testbench
+(``dv/top/tb_top.sv``) runs four endpoint instances over a four-plane model
+and scores every delivered packet against the transaction-level reference
+model. Unless a test says otherwise, each plane adds a random latency of 20 to
+200 cycles, and every class runs in credit mode.
 
-Protocol model
-==============
+Every test is self-checking and is listed in ``dv/tests.list`` with its fixed
+seed. ``make test`` builds and runs the list from a random initial state with
+assertions on. A test passes when it prints ``TEST PASSED`` and no assertion
+has fired. In the tables below, a test that does not exist yet is marked
+planned, with the name it will get.
+
+End-of-test checks
+==================
+
+Most top-level tests close with the same checks once traffic has gone quiet,
+so the tables below only add what a test does beyond them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 25 75
 
-   * - Run
-     - Shows
-   * - ``model_credit_msgs``
-     - ``make model`` runs the credit loop model to the end within five
-       minutes. It reports no error, so every invariant, assertion and the
-       liveness property hold.
+   * - Check
+     - Meaning
+   * - Delivery
+     - Every packet arrives once, in order within its flow, on the right
+       ``tid`` and ``tdest``, with an intact payload. A packet may be missing
+       only if the test caused a loss on its flow, and a packet that lost a
+       cell is never delivered.
+   * - Credit conservation
+     - Each flow's last request has ``next_seq`` equal to the next sequence
+       seen on the links and no backlog. ``limit - next_seq`` lies between 0
+       and 64, and the unused credit toward a destination fits its credit
+       space.
+   * - Counters
+     - Every drop counter read over APB equals the model's count.
+       ``PKTS_IN`` and ``PKTS_OUT`` equal what the hosts sent and received.
+   * - No resync
+     - ``RESYNC_CNT`` has not moved since start-up and no grant with
+       ``resync`` was seen on the planes. Tests with a reset or a dead plane
+       leave this check out.
+   * - Fault
+     - The ``fault`` output is low.
+
+Primitive library
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Must show
+     - Test
+   * - ``rsf_preg`` follows random writes, flags every flipped stored bit and
+       every write with the latent input, and clears its error on reset.
+     - ``lib_preg``
+   * - ``rsf_fifo`` matches a queue model through fill and drain phases, flags
+       a latent fault on a pointer write, and takes a push in the first cycle
+       after a reset in mid-traffic.
+     - ``lib_fifo``
+   * - ``rsf_secded_enc`` and ``rsf_secded_dec`` correct every single-bit
+       error in all 72 positions, flag random double errors, keep the Hsiao
+       column structure, and flag the latent input.
+     - ``lib_secded``
+   * - The multi-lane codec at 8 lanes and 1 lane matches the single-lane
+       primitive, corrects one error in each of two lanes, and flags two
+       errors in one lane.
+     - ``lib_secded_w``
+   * - ``rsf_crc8`` and ``rsf_crc16`` match a table-driven byte-wise
+       reference, including the check value of "123456789", and the latent
+       input corrupts the result.
+     - ``lib_crc8``, ``lib_crc16``
+   * - The single-port and two-port RAM models match an array model. A read
+       holds its data through later writes and idle cycles, and a two-port
+       read sees the word before a write in the same cycle.
+     - ``lib_ram_sp``, ``lib_ram_2p``
+   * - ``rsf_sync2`` delays by two edges, and ``rsf_rst_sync`` asserts
+       asynchronously and releases on the second edge.
+     - ``lib_sync``
+   * - ``rsf_rr_arb`` at 5 and 64 requesters grants the first request after
+       the last grant, is fair with every requester active, flags a latent
+       pointer fault, and restarts at requester 0 after reset.
+     - ``lib_rr_arb``
+   * - ``rsf_seqcmp_chk`` and ``rsf_tsadd_chk`` give the functional result
+       with no test pending, run every test vector in idle cycles (including
+       a request in the only idle cycle of a busy stretch), flag the latent
+       input and a flipped vector index, and recover.
+     - ``lib_seqcmp_chk``, ``lib_tsadd_chk``
+   * - The 32 state codes of ``rsf_fsm_codes.vh`` are 9 bits wide, at a
+       pairwise distance of at least 3, carry the state number in their data
+       bits, and match the published eight-state example.
+     - ``lib_fsm_codes``
 
 Credit protocol
 ===============
 
+The unit tests drive ``rsf_crd`` against peer models and check its windows,
+grants and control cells every cycle. Among the checks: no window passes
+``limit - freed`` of 64, a limit never moves back, grants come in whole
+units, the reserved space fits the credit space, and a best-effort grant never
+goes out while a guaranteed window waits.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 75 25
 
-   * - Test
-     - Shows
-   * - ``crd_window_bound``
-     - One middle cell of a 32-cell packet is lost on fast planes while the
-       source is stuck. The packet is dropped, no foreign data is delivered,
-       and ``limit - freed`` never passes 64 (bound assertion in rsf_crd and
-       rsf_rob).
-   * - ``crd_skew_no_resync``
-     - Steady traffic on planes of 20 and 200 cycles gives zero resyncs and
-       zero drops.
-   * - ``crd_sync_copies``
-     - Start-up with skewed planes and duplicated, reordered sync requests.
-       No window is rewound and nothing is dropped.
-   * - ``crd_stale_control``
-     - A control cell overtaken by a newer one is dropped and counted as
-       ``CTL_STALE``, and its grant is never applied.
-   * - ``crd_resync_epoch``
-     - A resync echoing an old epoch is ignored. A resync for the current
+   * - Must show
+     - Test
+   * - With one peer and one flow each way, the quiet period lasts
+       ``QUIET`` cycles and carries announcements only, each window syncs
+       once, one packet goes each way, and 20 more packets over three refresh
+       periods cause no resync.
+     - ``crd_basic``
+   * - Six endpoints with mixed class modes, three active planes and 3% of
+       control cells lost, delayed or reordered. One peer restarts in
+       mid-traffic and is announced to. Traffic keeps flowing and every
+       per-cycle check holds.
+     - ``crd_random``
+   * - A cell is lost while the source is stuck on a 32-cell packet.
+       ``limit - freed`` stays within 64 and the completion grant follows the
+       gap skip.
+     - ``crd_review``
+   * - A request overtaken by its own data, and an older control cell
+       arriving late, leave the window synced. The late cell is counted as
+       ``CTL_STALE`` and causes no resync.
+     - ``crd_review``
+   * - A late copy of a sync request with a newer epoch does not rewind the
+       window. At the source, a grant echoing an old epoch after a resync
+       sends nothing, and the new echo restarts the flow.
+     - ``crd_review``
+   * - The same middle-cell loss at the top level on planes of 20 to 24
+       cycles. The packet is dropped and counted, no foreign data is
+       delivered, and the window bound assertions in ``rsf_crd_sva`` and
+       ``rsf_rob_sva`` hold.
+     - ``top_review1``
+   * - Steady traffic on two planes of 20 cycles and two of 200 cycles gives
+       no resync and no drop.
+     - ``top_review1``
+   * - A grant and then a request of a busy flow are dropped by the plane
+       model. Refresh repairs both, and no credit leaks.
+     - ``top_lost_ctrl``
+   * - One flow passes sequence 4,095 while a slow host keeps its window
+       full, with no drop and no misorder.
+     - ``top_seq_wrap``
+   * - One endpoint is reset under traffic. Its peers resync on their own,
+       and every packet queued after the reset is delivered.
+     - ``top_ep_reset``
+   * - A destination loses power with 200 packets queued for it. Traffic from
+       the same source to other peers, and all other traffic, is still
+       delivered.
+     - ``top_dead_peer``
+   * - After four refresh periods of silence the peer is lost. Its packets are
+       dropped and counted as ``ING_FLUSH``, its credit is released, and
+       traffic to the other peers keeps its throughput.
+     - planned: ``crd_peer_lost``
+   * - Start-up with skewed planes and duplicated, reordered sync requests.
+       No window is rewound and nothing is dropped. An older and then a newer
+       copy of a sync to the same session end in the same state.
+     - planned: ``crd_sync_copies``
+   * - A resync echoing an old epoch is ignored. A resync for the current
        epoch is followed by exactly one sync and no data loss.
-   * - ``crd_lost_grant``
-     - A grant is dropped by the plane model. The next refresh repairs it.
-   * - ``crd_peer_reset``
-     - One endpoint is reset while its peers hold its flows. Its peers drop
-       and count what they hold from it, resync and deliver every packet
-       queued after the reset.
-   * - ``crd_quiet_drops_old``
-     - A grant for a reset endpoint's old life arrives during its quiet
-       period and is dropped. No flow syncs from it.
-   * - ``crd_idle_reclaim``
-     - With ``SCHED_PART`` = 384, 33 idle flows hold 99 cells. A 2,048-byte
-       packet from a twelfth source is granted within two refresh periods
-       and no in-flight cell is lost.
-   * - ``crd_deferred_sync``
-     - A sync arriving with cells still in flight is deferred until ``freed``
+     - planned: ``crd_resync_epoch``
+   * - With ``SCHED_PART`` at 384, 33 idle flows hold 99 cells. A 2,048-byte
+       packet from another source is granted within two refresh periods, and
+       no cell in flight is lost.
+     - planned: ``crd_idle_reclaim``
+   * - A sync arriving with cells still in flight waits until ``freed``
        reaches its ``next_seq``. Nothing is dropped.
-   * - ``crd_peer_lost``
-     - A peer loses power under best-effort load. After four refresh periods
-       its packets are dropped and counted as ``ING_FLUSH``, and traffic to
-       the other peers keeps its throughput.
-   * - ``crd_incast``
-     - 3-to-1 incast with no drop.
-   * - ``crd_seq_wrap``
-     - Sequence wrap with a full window, no drop and no misorder.
+     - planned: ``crd_deferred_sync``
+   * - A grant from a reset endpoint's old life arrives after its quiet
+       period has started and is dropped. No flow syncs from it.
+     - planned: ``crd_quiet_drops_old``
+   * - A source left with one cell of credit starts a packet whose completion
+       grant rounds up past a grant unit, and the window bound holds.
+     - planned: ``crd_completion_misaligned``
+   * - A flow that loses its sync in the middle of a packet finishes the
+       packet under the old epoch. No cell of the next session is accepted
+       under the old sync.
+     - planned: ``crd_resync_mid_packet``
+   * - A window is synced and its grant is in flight when the destination
+       loses the peer. A repeated sync request and the old grant must not
+       leave the source with credit the window does not reserve.
+     - planned: ``crd_peer_loss_stale_grant``
+
+Resequencing
+============
+
+The ``rsf_rob`` testbench checks every release against its model: ``freed``
+never moves back or passes a held cell, a skip happens only after the gap
+timeout, each read returns its own cell, and the drop counts match.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Must show
+     - Test
+   * - One window with in-order and then reordered arrival releases every
+       cell in order with no gap skip.
+     - ``rob_basic``
+   * - Twelve windows, one starting just below the wrap, with 2% loss, 3%
+       duplicates and 4% stray cells. Gaps are skipped after the timeout and
+       the unsynced, window, duplicate and resync drops match the model.
+     - ``rob_random``
+   * - A sync of a window that holds cells flushes them, counts them as
+       resync drops, and restarts the window at the new sequence.
+     - ``rob_sync``
+
+Traffic and throughput
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Must show
+     - Test
+   * - A few packets of every class between every pair of endpoints,
+       including 64-byte packets.
+     - ``top_smoke``
+   * - Random traffic from 64 to 1,500 bytes with gaps at the sources and
+       host backpressure (``m_axis_tready`` 60% of cycles) on planes of 20 to
+       200 cycles.
+     - ``top_random``
+   * - Uniform 64 to 1,500-byte packets on three planes sustain 4 Gb/s per
+       endpoint over a 24,000-cycle window, with no drop. The run prints the
+       rate of each endpoint, the control-cell overhead and a ``TARGET``
+       line.
+     - ``top_throughput``
+   * - Three sources send every class into one destination with no drop,
+       and the run prints the rate into it.
+     - ``top_incast``
+   * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
+       ``tkeep`` or with an invalid destination are dropped whole and counted
+       in drop counter order.
+     - planned: ``ing_bad_packets``
+   * - The endpoint count is lowered at a boundary with packets queued for
+       endpoints beyond it. Those VOQs are flushed and counted, and no cell
+       for them leaves.
+     - planned: ``csr_ep_count_change``
 
 Planes
 ======
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 75 25
 
-   * - Test
-     - Shows
-   * - ``plane_kill_mid_packet``
-     - A plane dies mid-packet and is revived. Affected packets are dropped
-       and counted, no corrupt packet is delivered, and throughput is back
-       within two refresh periods on three planes and later on four.
-   * - ``plane_half_link_loss``
-     - Only the link from plane 0 to one endpoint fails. Its peers stop
-       sending to it on plane 0 within a refresh period, and its traffic
-       moves to the other three planes without gap drops after that.
-   * - ``plane_oneway_sched_keepalive``
-     - Two endpoints, scheduled traffic one way only on plane 2. The plane
-       never goes down.
-   * - ``plane_link_credit_restart``
-     - Link credits are re-advertised while a plane is down, and counts
-       saturate at 4.
-   * - ``plane_rx_filter``
-     - Cells with a bad CRC-8, a bad CRC-16, a wrong destination or a
+   * - Must show
+     - Test
+   * - Plane 1 dies while packets of 1,024 to 2,048 bytes are spread over
+       every plane. Affected packets are dropped and counted, no corrupt
+       packet is delivered, every endpoint takes the plane down, and after
+       revival every endpoint brings it back without a reset.
+     - ``top_plane_kill``
+   * - After a plane dies, throughput is back to 4 Gb/s on three planes
+       within two refresh periods, and on four planes after revival.
+     - planned: ``plane_kill_throughput``
+   * - Only the link from plane 0 to endpoint 2 fails. After the keepalive
+       timeout plus one refresh period, no peer sends a cell toward it on
+       plane 0.
+     - ``top_link_loss``
+   * - A data cell header and a control cell header are corrupted. Both are
+       dropped and counted, and the packet behind the data cell is never
+       delivered.
+     - ``top_hdr_corrupt``
+   * - Cells with a bad CRC-8, a bad CRC-16, a wrong destination or a
        disabled source are dropped and counted in filter order.
+     - planned: ``plane_rx_filter``
+   * - Link credits are advertised again while a plane is down, and counts
+       saturate at 4.
+     - planned: ``plane_link_credit_restart``
+   * - Two endpoints send scheduled traffic one way only on plane 2. The
+       plane never goes down.
+     - planned: ``plane_oneway_sched_keepalive``
 
-Timing and scheduled traffic
-============================
+Timing grid and scheduled traffic
+=================================
+
+The scheduled class (calendar slots in ``rsf_spr``, release at stamp + D in
+``rsf_rob`` and ``rsf_rsm``) is still to be built, so most rows here are
+planned. The timing grid itself is covered through the registers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 75 25
 
-   * - Test
-     - Shows
-   * - ``cal_pulse_jitter``
-     - With a scheduled cell counting down, the pulse is captured one cycle
-       early and one cycle late. Nothing realigns, no interrupt, no drop, no
-       fault.
-   * - ``cal_pulse_step``
-     - A pulse five cycles off realigns the grid, countdowns are reloaded,
+   * - Must show
+     - Test
+   * - An armed load value is taken at the first pulse and the endpoint
+       locks. A pulse one cycle late stays on the grid with no interrupt and
+       no fault. A pulse 100 cycles late realigns, keeps the lock and raises
+       the off-grid interrupt.
+     - ``top_regs``
+   * - With a scheduled cell counting down, the pulse is captured one cycle
+       early and one cycle late. Nothing realigns and there is no interrupt,
+       drop or fault.
+     - planned: ``cal_pulse_jitter``
+   * - A pulse five cycles off realigns the grid. Countdowns are reloaded,
        stepped-over cells are dropped as late, and no release compare fault
        is raised.
-   * - ``cal_pulse_missing``
-     - A missing pulse is reported, the counters run on and the lock stays.
-   * - ``sched_exact_release``
-     - Every scheduled cell leaves at stamp + D to the cycle, at D = 256 and
-       D = 4,096 at the admissible load, under full best-effort load and
+     - planned: ``cal_pulse_step``
+   * - A missing pulse is reported, the counters run on, and the lock stays.
+     - planned: ``cal_pulse_missing``
+   * - Every scheduled cell leaves at stamp + D to the cycle, at D = 256 and
+       D = 4,096 at the admissible load, under full best-effort load and with
        48 cycles of plane skew.
-   * - ``sched_over_partition``
-     - Above the admissible load, partition drops are counted and nothing is
+     - planned: ``sched_exact_release``
+   * - Above the admissible load, partition drops are counted and nothing is
        released late.
-   * - ``sched_host_backpressure``
-     - ``m_axis_tready`` low in the cycle before a due cell drops exactly that
-       cell, counted, and later cells keep their cycles.
-   * - ``sched_tid_streams``
-     - Bound AXI4-Stream checker per (``tid``, ``tdest``) on mixed scheduled
-       and best-effort traffic from one source.
-   * - ``sched_mode_change``
-     - Class 1 changes from GC to scheduled with 300 credit cells waiting at
-       the destination. No packet of a (source, class) stream is interleaved
-       or overtaken, and back again.
-   * - ``sched_calendar_swap``
-     - A calendar swap while a scheduled cell is in flight.
-   * - ``sched_plane_down``
-     - The plane carrying a scheduled flow dies under mixed load. Credit
-       throughput holds and scheduled drops are counted. Same while unlocked.
+     - planned: ``sched_over_partition``
+   * - ``m_axis_tready`` low in the cycle before a due cell drops exactly that
+       cell, counted and aborted, and later cells keep their cycles.
+     - planned: ``sched_host_backpressure``
+   * - Mixed scheduled and best-effort traffic from one source passes the
+       per-(``tid``, ``tdest``) stream checks of ``rsf_axis_sva``.
+     - planned: ``sched_tid_streams``
+   * - Class 1 changes from GC to scheduled with 300 credit cells waiting at
+       the destination, and back again. No packet of a (source, class) stream
+       is interleaved or overtaken.
+     - planned: ``sched_mode_change``
+   * - A calendar swap while a scheduled cell is in flight. The cell leaves on
+       time and the new calendar starts at the boundary.
+     - planned: ``sched_calendar_swap``
+   * - The plane carrying a scheduled flow dies under mixed load. Credit
+       traffic keeps its throughput, scheduled drops are counted and
+       ``s_axis_tready`` is never held. The same while unlocked.
+     - planned: ``sched_plane_down``
 
-Registers, reset and safety
-===========================
+Registers and reset
+===================
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 75 25
 
-   * - Test
-     - Shows
-   * - ``csr_map``
-     - Reset values, access types and ``pslverr`` for every register.
-   * - ``csr_collisions``
-     - Each row of the requests-that-meet table in the interface
+   * - Must show
+     - Test
+   * - An APB read in the first cycle after power-on reset completes with the
+       ID value. Every register reads its reset value on every endpoint, 20
+       writable registers read back, and ``ACT_PLANE_MASK`` keeps its value
+       until a commit.
+     - ``top_regs``
+   * - ``INT_STATUS`` is write-1-to-clear, ``irq`` follows it, and unmapped
+       addresses give ``pslverr`` on read and write.
+     - ``top_regs``
+   * - Access type and ``pslverr`` of every register.
+     - planned: ``csr_map``
+   * - Each row of the requests-that-meet table of the interface
        specification.
-   * - ``reset_mid_traffic``
-     - Reset under traffic, then an access on every port in the first cycle
-       after reset ends.
-   * - ``safety_flip``
-     - 10,000 single-bit flips into protected flip-flops. At least 99% raise
-       ``fault`` within 2 cycles, and misses are printed.
-   * - ``safety_latent``
-     - Every checker fires under ``latent_fault``.
+     - planned: ``csr_collisions``
+   * - One endpoint is reset under traffic. An APB read and an AXI beat are
+       offered in the first cycle after reset. The read completes,
+       ``s_axis_tready`` stays low while disabled, and traffic resumes after
+       enable.
+     - ``top_ep_reset``
+
+Safety
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Must show
+     - Test
+   * - Single-bit flips are forced into every ``rsf_preg`` of one endpoint,
+       uniformly over the protected bits, and at least 99% raise ``fault``
+       within 2 cycles. Misses are printed. Every bit of every FSM state
+       register is also flipped once. The census of ``rsf_preg`` instances
+       must match the injection sites, and ``fault`` must stay low without a
+       flip. The test runs 2,000 flips and ``make campaign`` runs 10,000. The
+       99% figure is reported on the ``TARGET`` line and does not decide the
+       test result.
+     - ``top_fault_campaign``
+   * - With ``latent_fault`` held at power-up, parity, test vector, SECDED
+       and CRC checkers all fire and ``fault`` rises. After a reset with the
+       input low, the endpoint carries clean traffic with ``fault`` low.
+     - ``top_latent``
+
+Bound checkers
+==============
+
+The checkers in ``dv/sva`` are bound into every top-level test except the
+fault campaign, which injects faults on purpose. The unit testbenches bind only
+the primitive checkers, because they check their unit against its model every
+cycle. A failed property fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Properties
+   * - ``rsf_apb_sva``, ``rsf_axis_sva``
+     - Port handshakes, nothing moves in reset, bounded APB wait states,
+       ``tkeep`` and ``tuser`` rules, and open packets per (``tid``,
+       ``tdest``) stream.
+   * - ``rsf_ing_sva``
+     - Pop handshake, one user per RAM port, and every cell free, spare or
+       queued.
+   * - ``rsf_crd_sva``
+     - Window bound, reserved space against the credit space, and no VOQ
+       eligible in the quiet period.
+   * - ``rsf_spr_sva``
+     - Plane link handshakes, control cells held until taken, and plane
+       state.
+   * - ``rsf_rob_sva``, ``rsf_rsm_sva``
+     - Handshakes, read latency of two cycles, memory ownership, window
+       bound, and credit packets sent whole.
+   * - ``rsf_cal_sva``
+     - Grid, timebase, lock, pulse tolerance of one cycle, bank swap and
+       calendar port.
+   * - ``rsf_csr_sva``, ``rsf_sm_sva``
+     - Zero wait states outside the calendar, active copies moving only at a
+       superframe start, interrupt output, fault latency and stickiness.
+   * - ``rsf_fifo_sva``, ``rsf_ram_2p_sva``, ``rsf_rr_arb_sva``
+     - FIFO order and count, no write of one address on both RAM ports,
+       one-hot grant.
+
+Runs outside the test list
+==========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Must show
+   * - ``make model``
+     - The Murphi credit loop model finishes within five minutes with no
+       error, so the window bound, ownership, order, conservation and
+       deadlock properties hold.
+   * - ``make campaign``
+     - The fault campaign of 10,000 flips described under Safety.
+   * - ``make faultsim``
+     - Stuck-at simulation of the checked comparators and adders under their
+       test vectors reaches 90% coverage.
+   * - ``make mutants-ci``
+     - Every mutant drawn for a unit whose tests pass is caught by the test
+       named in ``dv/mutants/mutants.tsv``.
+   * - Gate-level reset
+     - planned: the synthesized netlist, started from X in Icarus, leaves
+       reset with every control output known.
