@@ -12,5 +12,6 @@ rtl/lib/rsf_ram_sp.v
 rtl/lib/rsf_ram_2p.v
 rtl/lib/rsf_fifo.v
 rtl/lib/rsf_rr_arb.v
+rtl/lib/rsf_tv_seq.v
 rtl/lib/rsf_seqcmp_chk.v
 rtl/lib/rsf_tsadd_chk.v

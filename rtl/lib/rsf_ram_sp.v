@@ -38,115 +38,153 @@ module rsf_ram_sp #(
   localparam integer TILE64_W = 64;
   localparam integer BANK_ADDR_W_8K = 12;
 
-  wire read_en;
-  wire write_en;
+  // macro shape of every supported size
+  localparam WIDE_64 = (DEPTH == 2048 || DEPTH == 512) && (WIDTH % TILE64_W == 0);
+  localparam SPLIT_8K = (DEPTH == 8192) && (WIDTH == 8);
+  localparam SUPPORTED = WIDE_64 || SPLIT_8K || (DEPTH == 4096 && WIDTH == 16);
+  localparam integer MACRO_W = WIDE_64 ? TILE64_W : WIDTH;
+  localparam integer MACRO_DEPTH = SPLIT_8K ? DEPTH / 2 : DEPTH;
+  localparam integer MACRO_ADDR_W = SPLIT_8K ? BANK_ADDR_W_8K : ADDR_W;
+  localparam integer TILES = WIDTH / MACRO_W;
+  localparam integer BANKS = DEPTH / MACRO_DEPTH;
+
+  wire             read_en;
+  wire             write_en;
+  wire [WIDTH-1:0] bank_rdata[0:BANKS-1];
 
   assign read_en  = en & ~we;
   assign write_en = en & we;
 
+  genvar bank;
   genvar tile;
   generate
-    if (DEPTH == 2048 && WIDTH % TILE64_W == 0) begin : g_2048x64
-      for (tile = 0; tile < WIDTH / TILE64_W; tile = tile + 1) begin : g_tile
-        RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-            .A_CLK      (clk),
-            .A_MEN      (en),
-            .A_WEN      (write_en),
-            .A_REN      (read_en),
-            .A_ADDR     (addr),
-            .A_DIN      (wdata[tile*TILE64_W+:TILE64_W]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (rdata[tile*TILE64_W+:TILE64_W]),
-            .A_BM       ({TILE64_W{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR({ADDR_W{1'b0}}),
-            .A_BIST_DIN ({TILE64_W{1'b0}}),
-            .A_BIST_BM  ({TILE64_W{1'b0}})
-        );
-      end
-    end else if (DEPTH == 512 && WIDTH % TILE64_W == 0) begin : g_512x64
-      for (tile = 0; tile < WIDTH / TILE64_W; tile = tile + 1) begin : g_tile
-        RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
-            .A_CLK      (clk),
-            .A_MEN      (en),
-            .A_WEN      (write_en),
-            .A_REN      (read_en),
-            .A_ADDR     (addr),
-            .A_DIN      (wdata[tile*TILE64_W+:TILE64_W]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (rdata[tile*TILE64_W+:TILE64_W]),
-            .A_BM       ({TILE64_W{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR({ADDR_W{1'b0}}),
-            .A_BIST_DIN ({TILE64_W{1'b0}}),
-            .A_BIST_BM  ({TILE64_W{1'b0}})
-        );
-      end
-    end else if (DEPTH == 4096 && WIDTH == 16) begin : g_4096x16
-      RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-          .A_CLK      (clk),
-          .A_MEN      (en),
-          .A_WEN      (write_en),
-          .A_REN      (read_en),
-          .A_ADDR     (addr),
-          .A_DIN      (wdata),
-          .A_DLY      (1'b1),
-          .A_DOUT     (rdata),
-          .A_BM       ({WIDTH{1'b1}}),
-          .A_BIST_CLK (1'b0),
-          .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (1'b0),
-          .A_BIST_WEN (1'b0),
-          .A_BIST_REN (1'b0),
-          .A_BIST_ADDR({ADDR_W{1'b0}}),
-          .A_BIST_DIN ({WIDTH{1'b0}}),
-          .A_BIST_BM  ({WIDTH{1'b0}})
-      );
-    end else if (DEPTH == 8192 && WIDTH == 8) begin : g_8192x8
-      // Two 4096-word banks. The bank of the last read picks the output,
-      // so rdata holds across writes like the macro itself.
-      reg              bank_q;
-      wire [WIDTH-1:0] bank_rdata[0:1];
-      genvar bank;
-      always @(posedge clk) begin
-        if (read_en) begin
-          bank_q <= addr[BANK_ADDR_W_8K];
+    if (!SUPPORTED) begin : g_no_mapping
+      rsf_ram_sp_size_has_no_macro_mapping u_error ();
+    end else begin : g_macro
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+        wire bank_sel;
+
+        if (BANKS == 1) begin : g_single
+          assign bank_sel = 1'b1;
+        end else begin : g_split
+          assign bank_sel = (addr[ADDR_W-1:MACRO_ADDR_W] == bank);
+        end
+
+        for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
+          wire                    macro_en;
+          wire                    macro_write;
+          wire                    macro_read;
+          wire [MACRO_ADDR_W-1:0] macro_addr;
+          wire [     MACRO_W-1:0] macro_wdata;
+          wire [     MACRO_W-1:0] macro_rdata;
+
+          assign macro_en    = en & bank_sel;
+          assign macro_write = write_en & bank_sel;
+          assign macro_read  = read_en & bank_sel;
+          assign macro_addr  = addr[MACRO_ADDR_W-1:0];
+          assign macro_wdata = wdata[tile*MACRO_W+:MACRO_W];
+          assign bank_rdata[bank][tile*MACRO_W+:MACRO_W] = macro_rdata;
+
+          // one instance per macro cell, the connections differ only in the cell name
+          if (MACRO_DEPTH == 2048) begin : g_2048x64
+            RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
+                .A_CLK      (clk),
+                .A_MEN      (macro_en),
+                .A_WEN      (macro_write),
+                .A_REN      (macro_read),
+                .A_ADDR     (macro_addr),
+                .A_DIN      (macro_wdata),
+                .A_DLY      (1'b1),
+                .A_DOUT     (macro_rdata),
+                .A_BM       ({MACRO_W{1'b1}}),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .A_BIST_DIN ({MACRO_W{1'b0}}),
+                .A_BIST_BM  ({MACRO_W{1'b0}})
+            );
+          end else if (MACRO_DEPTH == 512) begin : g_512x64
+            RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+                .A_CLK      (clk),
+                .A_MEN      (macro_en),
+                .A_WEN      (macro_write),
+                .A_REN      (macro_read),
+                .A_ADDR     (macro_addr),
+                .A_DIN      (macro_wdata),
+                .A_DLY      (1'b1),
+                .A_DOUT     (macro_rdata),
+                .A_BM       ({MACRO_W{1'b1}}),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .A_BIST_DIN ({MACRO_W{1'b0}}),
+                .A_BIST_BM  ({MACRO_W{1'b0}})
+            );
+          end else if (MACRO_W == 16) begin : g_4096x16
+            RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
+                .A_CLK      (clk),
+                .A_MEN      (macro_en),
+                .A_WEN      (macro_write),
+                .A_REN      (macro_read),
+                .A_ADDR     (macro_addr),
+                .A_DIN      (macro_wdata),
+                .A_DLY      (1'b1),
+                .A_DOUT     (macro_rdata),
+                .A_BM       ({MACRO_W{1'b1}}),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .A_BIST_DIN ({MACRO_W{1'b0}}),
+                .A_BIST_BM  ({MACRO_W{1'b0}})
+            );
+          end else begin : g_4096x8
+            RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
+                .A_CLK      (clk),
+                .A_MEN      (macro_en),
+                .A_WEN      (macro_write),
+                .A_REN      (macro_read),
+                .A_ADDR     (macro_addr),
+                .A_DIN      (macro_wdata),
+                .A_DLY      (1'b1),
+                .A_DOUT     (macro_rdata),
+                .A_BM       ({MACRO_W{1'b1}}),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR({MACRO_ADDR_W{1'b0}}),
+                .A_BIST_DIN ({MACRO_W{1'b0}}),
+                .A_BIST_BM  ({MACRO_W{1'b0}})
+            );
+          end
         end
       end
-      for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-        wire bank_sel;
-        assign bank_sel = (addr[BANK_ADDR_W_8K] == bank);
-        RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
-            .A_CLK      (clk),
-            .A_MEN      (en & bank_sel),
-            .A_WEN      (write_en & bank_sel),
-            .A_REN      (read_en & bank_sel),
-            .A_ADDR     (addr[BANK_ADDR_W_8K-1:0]),
-            .A_DIN      (wdata),
-            .A_DLY      (1'b1),
-            .A_DOUT     (bank_rdata[bank]),
-            .A_BM       ({WIDTH{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR({BANK_ADDR_W_8K{1'b0}}),
-            .A_BIST_DIN ({WIDTH{1'b0}}),
-            .A_BIST_BM  ({WIDTH{1'b0}})
-        );
+
+      // The bank of the last read picks the output, so rdata holds across
+      // writes like the macro itself.
+      if (BANKS == 1) begin : g_single_out
+        assign rdata = bank_rdata[0];
+      end else begin : g_bank_out
+        reg [ADDR_W-MACRO_ADDR_W-1:0] bank_q;
+
+        always @(posedge clk) begin
+          if (read_en) begin
+            bank_q <= addr[ADDR_W-1:MACRO_ADDR_W];
+          end
+        end
+
+        assign rdata = bank_rdata[bank_q];
       end
-      assign rdata = bank_rdata[bank_q];
-    end else begin : g_no_mapping
-      rsf_ram_sp_size_has_no_macro_mapping u_error ();
     end
   endgenerate
 

@@ -22,16 +22,7 @@ module rsf_seqcmp_chk (
   localparam integer VEC_IDX_W = 4;
   localparam integer ROW_W = 3 * SEQ_W + 2;
 
-  wire                 pending_q;
-  wire                 pending_d;
   wire [VEC_IDX_W-1:0] vector_q;
-  wire [VEC_IDX_W-1:0] vector_d;
-  wire                 fail_q;
-  wire                 done_q;
-  wire                 pending_err;
-  wire                 vector_err;
-  wire                 fail_err;
-  wire                 done_err;
   wire                 test_active;
   reg  [    ROW_W-1:0] vector_row;
   wire [    SEQ_W-1:0] vector_a;
@@ -73,7 +64,6 @@ module rsf_seqcmp_chk (
   assign expect_equal = vector_row[0];
 
   // shared datapath
-  assign test_active = pending_q & ~use_valid;
   assign operand_a = test_active ? vector_a : a;
   assign operand_b = test_active ? vector_b : b;
   assign diff = operand_a - operand_b;
@@ -84,59 +74,20 @@ module rsf_seqcmp_chk (
   assign mismatch      = {diff, a_behind_b, equal} !=
                          {expect_diff ^ {{(SEQ_W - 1){1'b0}}, lat}, expect_behind, expect_equal};
 
-  // test state
-  assign pending_d = tv_req | (pending_q & ~test_active);
-  assign vector_d = vector_q + 1'b1;
-
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_pending (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (pending_d),
-      .q    (pending_q),
-      .err  (pending_err)
+  // test sequencing
+  rsf_tv_seq #(
+      .VEC_IDX_W(VEC_IDX_W)
+  ) u_seq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lat        (lat),
+      .use_valid  (use_valid),
+      .tv_req     (tv_req),
+      .mismatch   (mismatch),
+      .test_active(test_active),
+      .vector     (vector_q),
+      .err        (err),
+      .tv_done    (tv_done)
   );
-
-  rsf_preg #(
-      .WIDTH(VEC_IDX_W)
-  ) u_vector (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (test_active),
-      .d    (vector_d),
-      .q    (vector_q),
-      .err  (vector_err)
-  );
-
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_fail (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (test_active),
-      .d    (mismatch),
-      .q    (fail_q),
-      .err  (fail_err)
-  );
-
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_done (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (test_active),
-      .q    (done_q),
-      .err  (done_err)
-  );
-
-  assign err     = fail_q | pending_err | vector_err | fail_err | done_err;
-  assign tv_done = done_q;
 
 endmodule

@@ -1,12 +1,2 @@
--f rtl/lib.f
--f dv/sva/lib_sva.f
-rtl/crd/rsf_crd.v
-rtl/crd/rsf_crd_dst.v
-rtl/crd/rsf_crd_msg.v
-rtl/crd/rsf_crd_sched.v
-rtl/crd/rsf_crd_src.v
-+incdir+dv/tb/unit
-dv/tb/unit/crd_if.sv
-dv/tb/unit/crd_tb_pkg.sv
-dv/tb/unit/crd_harness.sv
+-f dv/tb/unit/crd.f
 dv/unit/crd_random/tb_crd_random.sv

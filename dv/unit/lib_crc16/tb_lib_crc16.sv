@@ -1,6 +1,8 @@
 // Unit test of rsf_crc16 against a table-driven byte-wise reference
 module tb_lib_crc16;
 
+  `include "lib_tb_check.svh"
+
   localparam int PAYLOAD_BYTES = 62;
   localparam int CHECK_BYTES = 9;
   localparam int TRIALS = 3000;
@@ -12,7 +14,6 @@ module tb_lib_crc16;
   logic  [               15:0] ascii_crc;
   logic  [               15:0] table_q     [256];
   string                       text;
-  int                          errors;
 
   rsf_crc16 #(
       .DATA_BYTES(PAYLOAD_BYTES)
@@ -46,7 +47,6 @@ module tb_lib_crc16;
   endfunction
 
   initial begin
-    errors = 0;
     lat = 1'b0;
     for (int i = 0; i < 256; i++) table_q[i] = table_entry(8'(i));
 
@@ -54,10 +54,7 @@ module tb_lib_crc16;
     text = "123456789";
     for (int i = 0; i < CHECK_BYTES; i++) ascii[i*8+:8] = text[i];
     #1;
-    if (ascii_crc !== 16'h29B1) begin
-      $display("%%Error: check value %h, expected 29b1", ascii_crc);
-      errors++;
-    end
+    check_word("check value", ascii_crc, 16'h29B1);
 
     for (int trial = 0; trial < TRIALS; trial++) begin
       for (int i = 0; i < (PAYLOAD_BYTES + 3) / 4; i++) payload[i*32+:32] = $urandom;
@@ -65,16 +62,11 @@ module tb_lib_crc16;
       if (trial == 1) payload = '1;
       lat = ($urandom_range(0, 7) == 0);
       #1;
-      if (payload_crc !== (reference(payload) ^ {15'd0, lat})) begin
-        $display("%%Error: trial %0d lat %b crc %h, expected %h", trial, lat, payload_crc,
-                 reference(payload) ^ {15'd0, lat});
-        errors++;
-      end
+      check_word($sformatf("trial %0d lat %b crc", trial, lat), payload_crc, reference(payload
+                 ) ^ {15'd0, lat});
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,6 +1,8 @@
 // Unit test of rsf_crc8 against a table-driven byte-wise reference
 module tb_lib_crc8;
 
+  `include "lib_tb_check.svh"
+
   localparam int HEADER_W = 56;
   localparam int CHECK_W = 72;
   localparam int TRIALS = 5000;
@@ -11,7 +13,6 @@ module tb_lib_crc8;
   logic [         7:0] header_crc;
   logic [         7:0] ascii_crc;
   logic [         7:0] table_q    [256];
-  int                  errors;
 
   rsf_crc8 #(
       .DATA_W(HEADER_W)
@@ -46,17 +47,13 @@ module tb_lib_crc8;
   endfunction
 
   initial begin
-    errors = 0;
     lat = 1'b0;
     for (int i = 0; i < 256; i++) table_q[i] = table_entry(8'(i));
 
     // "123456789", first character in the top byte
     ascii = "123456789";
     #1;
-    if (ascii_crc !== 8'hF4) begin
-      $display("%%Error: check value %h, expected f4", ascii_crc);
-      errors++;
-    end
+    check_word("check value", ascii_crc, 8'hF4);
 
     for (int trial = 0; trial < TRIALS; trial++) begin
       header = {$urandom, $urandom};
@@ -64,16 +61,11 @@ module tb_lib_crc8;
       if (trial == 1) header = '1;
       lat = ($urandom_range(0, 7) == 0);
       #1;
-      if (header_crc !== (reference(header) ^ {7'd0, lat})) begin
-        $display("%%Error: header %h lat %b crc %h, expected %h", header, lat, header_crc,
-                 reference(header) ^ {7'd0, lat});
-        errors++;
-      end
+      check_word($sformatf("header %h lat %b crc", header, lat), header_crc, reference(header
+                 ) ^ {7'd0, lat});
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,2 +1,3 @@
++incdir+dv/unit/common
 -f rtl/lib.f
 dv/unit/lib_crc8/tb_lib_crc8.sv

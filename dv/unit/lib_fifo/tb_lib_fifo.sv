@@ -1,6 +1,8 @@
 // Unit test of rsf_fifo with its bound checker
 module tb_lib_fifo;
 
+  `include "lib_tb_check.svh"
+
   localparam int WIDTH = 12;
   localparam int DEPTH = 8;
   localparam int CNT_W = 4;
@@ -27,7 +29,6 @@ module tb_lib_fifo;
   logic             one_err;
   logic [WIDTH-1:0] model_q    [$];
   logic [      3:0] one_model_q[$];
-  int               errors;
   int               pushes;
   int               pops;
 
@@ -70,11 +71,6 @@ module tb_lib_fifo;
       .err  (one_err)
   );
 
-  task automatic fail(string what);
-    $display("%%Error: %s", what);
-    errors++;
-  endtask
-
   task automatic check_outputs();
     if (count !== CNT_W'(model_q.size()))
       fail($sformatf("count %0d, model %0d", count, model_q.size()));
@@ -91,7 +87,6 @@ module tb_lib_fifo;
   endtask
 
   initial begin
-    errors = 0;
     pushes = 0;
     pops = 0;
     rst_n = 1'b0;
@@ -166,9 +161,7 @@ module tb_lib_fifo;
     push = 1'b0;
     check_outputs();
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin

@@ -1,16 +1,16 @@
 // Unit test of the state codes in rsf_fsm_codes.vh
 module tb_lib_fsm_codes;
 
+  `include "lib_tb_check.svh"
+
   `include "rsf_fsm_codes.vh"
 
   localparam int STATES = 32;
 
   logic [RSF_FSM_W-1:0] codes        [STATES];
-  int                   errors;
   int                   min_distance;
 
   initial begin
-    errors = 0;
     codes = '{
         RSF_FSM_S0,
         RSF_FSM_S1,
@@ -81,9 +81,7 @@ module tb_lib_fsm_codes;
     end
 
     $display("minimum distance %0d", min_distance);
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,6 +1,8 @@
 // Unit test of rsf_preg
 module tb_lib_preg;
 
+  `include "lib_tb_check.svh"
+
   localparam int WIDTH = 8;
   localparam logic [WIDTH-1:0] RESET_VALUE = 8'hA5;
   localparam int CYCLES = 2000;
@@ -14,7 +16,6 @@ module tb_lib_preg;
   logic             err;
   logic [WIDTH-1:0] model_q;
   logic             model_bad;
-  int               errors = 0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -100,9 +101,7 @@ module tb_lib_preg;
     model_bad = 1'b0;
     check("reset after latent write");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin

@@ -1,6 +1,8 @@
 // Unit test of rsf_ram_2p behavioral model with its bound checker
 module tb_lib_ram_2p;
 
+  `include "lib_tb_check.svh"
+
   localparam int CYCLES = 20000;
   localparam int DEPTH = 32;
 
@@ -21,7 +23,6 @@ module tb_lib_ram_2p;
   logic [31:0] b_expect_q;
   logic        a_valid;
   logic        b_valid;
-  int          errors;
   int          collisions;
 
   initial clk = 1'b0;
@@ -46,7 +47,6 @@ module tb_lib_ram_2p;
   );
 
   initial begin
-    errors = 0;
     collisions = 0;
     a_valid = 1'b0;
     b_valid = 1'b0;
@@ -55,14 +55,8 @@ module tb_lib_ram_2p;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      if (a_valid && a_rdata !== a_expect_q) begin
-        $display("%%Error: cycle %0d a_rdata %h, expected %h", cycle, a_rdata, a_expect_q);
-        errors++;
-      end
-      if (b_valid && b_rdata !== b_expect_q) begin
-        $display("%%Error: cycle %0d b_rdata %h, expected %h", cycle, b_rdata, b_expect_q);
-        errors++;
-      end
+      if (a_valid) check_word($sformatf("cycle %0d a_rdata", cycle), a_rdata, a_expect_q);
+      if (b_valid) check_word($sformatf("cycle %0d b_rdata", cycle), b_rdata, b_expect_q);
 
       a_en = $urandom_range(0, 3) != 0;
       a_we = $urandom_range(0, 1);
@@ -96,14 +90,10 @@ module tb_lib_ram_2p;
         known_q[b_addr] = 1'b1;
       end
     end
-    if (collisions < 100) begin
-      $display("%%Error: only %0d same-address read and write cycles", collisions);
-      errors++;
-    end
+    if (collisions < 100)
+      fail($sformatf("only %0d same-address read and write cycles", collisions));
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin

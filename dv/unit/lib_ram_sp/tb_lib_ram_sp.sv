@@ -1,6 +1,8 @@
 // Unit test of rsf_ram_sp behavioral model at two sizes
 module tb_lib_ram_sp;
 
+  `include "lib_tb_check.svh"
+
   localparam int CYCLES = 20000;
 
   logic        clk;
@@ -22,7 +24,6 @@ module tb_lib_ram_sp;
   logic [ 7:0] big_expect_q;
   logic        expect_valid;
   logic        big_expect_valid;
-  int          errors;
   int          reads;
 
   initial clk = 1'b0;
@@ -55,7 +56,6 @@ module tb_lib_ram_sp;
   );
 
   initial begin
-    errors = 0;
     reads = 0;
     expect_valid = 1'b0;
     big_expect_valid = 1'b0;
@@ -74,14 +74,9 @@ module tb_lib_ram_sp;
       @(negedge clk);
 
       // rdata holds the last read through writes and idle cycles
-      if (expect_valid && rdata !== expect_q) begin
-        $display("%%Error: cycle %0d rdata %h, expected %h", cycle, rdata, expect_q);
-        errors++;
-      end
-      if (big_expect_valid && big_rdata !== big_expect_q) begin
-        $display("%%Error: cycle %0d 8192x8 rdata %h, expected %h", cycle, big_rdata, big_expect_q);
-        errors++;
-      end
+      if (expect_valid) check_word($sformatf("cycle %0d rdata", cycle), rdata, expect_q);
+      if (big_expect_valid)
+        check_word($sformatf("cycle %0d 8192x8 rdata", cycle), big_rdata, big_expect_q);
 
       en = $urandom_range(0, 3) != 0;
       we = $urandom_range(0, 1);
@@ -110,14 +105,9 @@ module tb_lib_ram_sp;
         big_expect_valid = big_known_q[big_addr];
       end
     end
-    if (reads < CYCLES / 4) begin
-      $display("%%Error: only %0d reads", reads);
-      errors++;
-    end
+    if (reads < CYCLES / 4) fail($sformatf("only %0d reads", reads));
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin

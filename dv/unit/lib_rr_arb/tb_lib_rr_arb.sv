@@ -1,6 +1,8 @@
 // Unit test of rsf_rr_arb at 5 and 64 requesters
 module tb_lib_rr_arb;
 
+  `include "lib_tb_check.svh"
+
   localparam int CYCLES = 20000;
 
   logic        clk;
@@ -21,7 +23,6 @@ module tb_lib_rr_arb;
   int          small_last;
   int          wide_last;
   int          small_count   [5];
-  int          errors;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -66,11 +67,6 @@ module tb_lib_rr_arb;
     return -1;
   endfunction
 
-  task automatic fail(string what);
-    $display("%%Error: %s at %0t", what, $time);
-    errors++;
-  endtask
-
   task automatic check_grant(logic [63:0] req, logic [63:0] grant, int idx, logic any, int n,
                              int last, string name);
     int expect_index;
@@ -87,7 +83,6 @@ module tb_lib_rr_arb;
   endtask
 
   initial begin
-    errors = 0;
     rst_n = 1'b0;
     lat = 1'b0;
     small_req = '0;
@@ -145,9 +140,7 @@ module tb_lib_rr_arb;
     #1;
     if (small_grant !== 5'b00001 || small_err !== 1'b0) fail("priority after reset");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin

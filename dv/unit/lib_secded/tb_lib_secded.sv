@@ -1,6 +1,8 @@
 // Unit test of rsf_secded_enc and rsf_secded_dec
 module tb_lib_secded;
 
+  `include "lib_tb_check.svh"
+
   localparam int TRIALS = 3000;
 
   logic [63:0] data;
@@ -12,7 +14,6 @@ module tb_lib_secded;
   logic        err_single;
   logic        err_double;
   logic [ 7:0] column     [64];
-  int          errors;
 
   rsf_secded_enc u_enc (
       .data (data),
@@ -28,11 +29,6 @@ module tb_lib_secded;
       .err_double(err_double)
   );
 
-  task automatic fail(string what);
-    $display("%%Error: %s", what);
-    errors++;
-  endtask
-
   // flip codeword bit 0..71, data bits first
   task automatic receive(input int flip_a, input int flip_b);
     logic [71:0] word;
@@ -45,7 +41,6 @@ module tb_lib_secded;
   endtask
 
   initial begin
-    errors = 0;
     lat = 1'b0;
 
     // Hsiao structure from the encoder alone
@@ -110,9 +105,7 @@ module tb_lib_secded;
       fail("latent fault not seen as a single error");
     lat = 1'b0;
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

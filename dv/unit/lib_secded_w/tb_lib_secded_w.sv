@@ -1,6 +1,8 @@
 // Unit test of rsf_secded_enc_w and rsf_secded_dec_w at 8 lanes and 1 lane
 module tb_lib_secded_w;
 
+  `include "lib_tb_check.svh"
+
   localparam int LANES = 8;
   localparam int TRIALS = 2000;
 
@@ -18,7 +20,6 @@ module tb_lib_secded_w;
   logic [         7:0] lane_check;
   logic                narrow_single;
   logic                narrow_double;
-  int                  errors;
 
   rsf_secded_enc_w #(
       .LANES(LANES)
@@ -55,11 +56,6 @@ module tb_lib_secded_w;
       .err_double(narrow_double)
   );
 
-  task automatic fail(string what);
-    $display("%%Error: %s", what);
-    errors++;
-  endtask
-
   // word bit index in {check, data}
   function automatic int data_bit(int lane, int position);
     return lane * 64 + position;
@@ -86,7 +82,6 @@ module tb_lib_secded_w;
   endfunction
 
   initial begin
-    errors = 0;
     lat = 1'b0;
     for (int trial = 0; trial < TRIALS; trial++) begin
       int lane_a;
@@ -138,9 +133,7 @@ module tb_lib_secded_w;
     receive(-1, -1);
     if (data_out !== data || !err_single || err_double) fail("latent fault");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

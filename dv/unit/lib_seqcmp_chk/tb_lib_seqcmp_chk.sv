@@ -1,9 +1,9 @@
 // Unit test of rsf_seqcmp_chk, functional compare and test vectors
 module tb_lib_seqcmp_chk;
 
+  `include "lib_tb_check.svh"
+
   localparam int CYCLES = 20000;
-  localparam int TABLE_ROUNDS = 3;
-  localparam int VECTORS = 16;
 
   logic        clk;
   logic        rst_n;
@@ -17,7 +17,6 @@ module tb_lib_seqcmp_chk;
   logic        tv_req;
   logic        err;
   logic        tv_done;
-  int          errors;
   int          requests;
   int          done_count;
 
@@ -39,37 +38,9 @@ module tb_lib_seqcmp_chk;
       .tv_done   (tv_done)
   );
 
-  task automatic fail(string what);
-    $display("%%Error: %s at %0t", what, $time);
-    errors++;
-  endtask
-
-  // one test: request while busy, then an idle cycle
-  task automatic run_test(input logic latent, input logic expect_err);
-    @(negedge clk);
-    tv_req = 1'b1;
-    use_valid = 1'b1;
-    lat = latent;
-    @(negedge clk);
-    tv_req = 1'b0;
-    repeat ($urandom_range(
-        0, 3
-    )) begin
-      if (tv_done !== 1'b0) fail("test ran while use_valid was high");
-      @(negedge clk);
-    end
-    use_valid = 1'b0;
-    @(negedge clk);
-    lat = 1'b0;
-    use_valid = 1'b1;
-    if (tv_done !== 1'b1) fail("tv_done missing after the idle cycle");
-    if (err !== expect_err) fail($sformatf("err %b after test, expected %b", err, expect_err));
-    @(negedge clk);
-    if (tv_done !== 1'b0) fail("tv_done longer than one cycle");
-  endtask
+  `include "lib_tv_test.svh"
 
   initial begin
-    errors = 0;
     rst_n = 1'b0;
     lat = 1'b0;
     use_valid = 1'b0;
@@ -101,30 +72,8 @@ module tb_lib_seqcmp_chk;
       if (err !== 1'b0 || tv_done !== 1'b0) fail("checker active without a request");
     end
 
-    // every vector several times, then the latent fault, then recovery
-    for (int test = 0; test < TABLE_ROUNDS * VECTORS; test++) run_test(1'b0, 1'b0);
-    run_test(1'b1, 1'b1);
-    run_test(1'b0, 1'b0);
-
-    // a request made in the only idle cycle of a busy stretch
-    @(negedge clk);
-    use_valid = 1'b0;
-    tv_req = 1'b1;
-    @(negedge clk);
-    tv_req = 1'b0;
-    use_valid = 1'b0;
-    @(negedge clk);
-    if (tv_done !== 1'b1 || err !== 1'b0) fail("request in an idle cycle");
-
-    // stored bit flip in the vector index
-    @(negedge clk);
-    dut.u_vector.value_q[0] = ~dut.u_vector.value_q[0];
-    #1;
-    if (err !== 1'b1) fail("vector index flip not flagged");
-
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    run_vector_tests();
+    finish_test();
   end
 
   initial begin

@@ -1,6 +1,8 @@
 // Unit test of rsf_sync2 and rsf_rst_sync
 module tb_lib_sync;
 
+  `include "lib_tb_check.svh"
+
   localparam int CYCLES = 2000;
 
   logic clk;
@@ -9,7 +11,6 @@ module tb_lib_sync;
   logic q;
   logic rst_n_out;
   logic history_q [3];
-  int   errors;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -27,13 +28,7 @@ module tb_lib_sync;
       .rst_n_out(rst_n_out)
   );
 
-  task automatic fail(string what);
-    $display("%%Error: %s at %0t", what, $time);
-    errors++;
-  endtask
-
   initial begin
-    errors = 0;
     rst_n = 1'b0;
     d = 1'b1;
     repeat (2) @(posedge clk);
@@ -76,9 +71,7 @@ module tb_lib_sync;
     #1;
     if (rst_n_out !== 1'b1) fail("second release after two edges");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin
