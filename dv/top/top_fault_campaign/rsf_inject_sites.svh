@@ -230,22 +230,22 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_spr.u_events",
     "u_crd.u_state",
     "u_crd.u_quiet",
-    "u_crd.u_src.g_lane[0].u_grant_cmp.u_pending",
-    "u_crd.u_src.g_lane[0].u_grant_cmp.u_vector",
-    "u_crd.u_src.g_lane[0].u_grant_cmp.u_fail",
-    "u_crd.u_src.g_lane[0].u_grant_cmp.u_done",
-    "u_crd.u_src.g_lane[1].u_grant_cmp.u_pending",
-    "u_crd.u_src.g_lane[1].u_grant_cmp.u_vector",
-    "u_crd.u_src.g_lane[1].u_grant_cmp.u_fail",
-    "u_crd.u_src.g_lane[1].u_grant_cmp.u_done",
-    "u_crd.u_src.g_lane[2].u_grant_cmp.u_pending",
-    "u_crd.u_src.g_lane[2].u_grant_cmp.u_vector",
-    "u_crd.u_src.g_lane[2].u_grant_cmp.u_fail",
-    "u_crd.u_src.g_lane[2].u_grant_cmp.u_done",
-    "u_crd.u_src.g_lane[3].u_grant_cmp.u_pending",
-    "u_crd.u_src.g_lane[3].u_grant_cmp.u_vector",
-    "u_crd.u_src.g_lane[3].u_grant_cmp.u_fail",
-    "u_crd.u_src.g_lane[3].u_grant_cmp.u_done",
+    "u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_pending",
+    "u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_vector",
+    "u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_fail",
+    "u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_done",
+    "u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_pending",
+    "u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_vector",
+    "u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_fail",
+    "u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_done",
+    "u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_pending",
+    "u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_vector",
+    "u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_fail",
+    "u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_done",
+    "u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_pending",
+    "u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_vector",
+    "u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_fail",
+    "u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_done",
     "u_crd.u_src.g_flow[0].u_flow",
     "u_crd.u_src.g_flow[1].u_flow",
     "u_crd.u_src.g_flow[2].u_flow",
@@ -312,42 +312,42 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_crd.u_src.g_flow[63].u_flow",
     "u_crd.u_src.u_edge",
     "u_crd.u_src.u_elig",
-    "u_crd.u_dst.g_lane[0].u_next_cmp.u_pending",
-    "u_crd.u_dst.g_lane[0].u_next_cmp.u_vector",
-    "u_crd.u_dst.g_lane[0].u_next_cmp.u_fail",
-    "u_crd.u_dst.g_lane[0].u_next_cmp.u_done",
-    "u_crd.u_dst.g_lane[1].u_next_cmp.u_pending",
-    "u_crd.u_dst.g_lane[1].u_next_cmp.u_vector",
-    "u_crd.u_dst.g_lane[1].u_next_cmp.u_fail",
-    "u_crd.u_dst.g_lane[1].u_next_cmp.u_done",
-    "u_crd.u_dst.g_lane[2].u_next_cmp.u_pending",
-    "u_crd.u_dst.g_lane[2].u_next_cmp.u_vector",
-    "u_crd.u_dst.g_lane[2].u_next_cmp.u_fail",
-    "u_crd.u_dst.g_lane[2].u_next_cmp.u_done",
-    "u_crd.u_dst.g_lane[3].u_next_cmp.u_pending",
-    "u_crd.u_dst.g_lane[3].u_next_cmp.u_vector",
-    "u_crd.u_dst.g_lane[3].u_next_cmp.u_fail",
-    "u_crd.u_dst.g_lane[3].u_next_cmp.u_done",
+    "u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_pending",
+    "u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_vector",
+    "u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_fail",
+    "u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_done",
+    "u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_pending",
+    "u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_vector",
+    "u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_fail",
+    "u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_done",
+    "u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_pending",
+    "u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_vector",
+    "u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_fail",
+    "u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_done",
+    "u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_pending",
+    "u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_vector",
+    "u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_fail",
+    "u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_done",
     "u_crd.u_dst.u_sync_arb.u_pointer",
     "u_crd.u_dst.u_sync_s1",
-    "u_crd.u_dst.u_defer_next.u_pending",
-    "u_crd.u_dst.u_defer_next.u_vector",
-    "u_crd.u_dst.u_defer_next.u_fail",
-    "u_crd.u_dst.u_defer_next.u_done",
-    "u_crd.u_dst.u_defer_limit.u_pending",
-    "u_crd.u_dst.u_defer_limit.u_vector",
-    "u_crd.u_dst.u_defer_limit.u_fail",
-    "u_crd.u_dst.u_defer_limit.u_done",
+    "u_crd.u_dst.u_defer_next.u_seq.u_pending",
+    "u_crd.u_dst.u_defer_next.u_seq.u_vector",
+    "u_crd.u_dst.u_defer_next.u_seq.u_fail",
+    "u_crd.u_dst.u_defer_next.u_seq.u_done",
+    "u_crd.u_dst.u_defer_limit.u_seq.u_pending",
+    "u_crd.u_dst.u_defer_limit.u_seq.u_vector",
+    "u_crd.u_dst.u_defer_limit.u_seq.u_fail",
+    "u_crd.u_dst.u_defer_limit.u_seq.u_done",
     "u_crd.u_dst.u_sweep_arb.u_pointer",
     "u_crd.u_dst.u_sweep",
-    "u_crd.u_dst.u_sweep_gain.u_pending",
-    "u_crd.u_dst.u_sweep_gain.u_vector",
-    "u_crd.u_dst.u_sweep_gain.u_fail",
-    "u_crd.u_dst.u_sweep_gain.u_done",
-    "u_crd.u_dst.u_sweep_held.u_pending",
-    "u_crd.u_dst.u_sweep_held.u_vector",
-    "u_crd.u_dst.u_sweep_held.u_fail",
-    "u_crd.u_dst.u_sweep_held.u_done",
+    "u_crd.u_dst.u_sweep_gain.u_seq.u_pending",
+    "u_crd.u_dst.u_sweep_gain.u_seq.u_vector",
+    "u_crd.u_dst.u_sweep_gain.u_seq.u_fail",
+    "u_crd.u_dst.u_sweep_gain.u_seq.u_done",
+    "u_crd.u_dst.u_sweep_held.u_seq.u_pending",
+    "u_crd.u_dst.u_sweep_held.u_seq.u_vector",
+    "u_crd.u_dst.u_sweep_held.u_seq.u_fail",
+    "u_crd.u_dst.u_sweep_held.u_seq.u_done",
     "u_crd.u_dst.u_reserved",
     "u_crd.u_dst.g_win[0].u_req",
     "u_crd.u_dst.g_win[0].u_main",
@@ -544,32 +544,32 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_crd.u_sched.u_gc_arb.u_pointer",
     "u_crd.u_sched.u_be_arb.u_pointer",
     "u_crd.u_sched.u_pick_s1",
-    "u_crd.u_sched.u_gain_cmp.u_pending",
-    "u_crd.u_sched.u_gain_cmp.u_vector",
-    "u_crd.u_sched.u_gain_cmp.u_fail",
-    "u_crd.u_sched.u_gain_cmp.u_done",
-    "u_crd.u_sched.u_held_cmp.u_pending",
-    "u_crd.u_sched.u_held_cmp.u_vector",
-    "u_crd.u_sched.u_held_cmp.u_fail",
-    "u_crd.u_sched.u_held_cmp.u_done",
-    "u_crd.u_sched.u_end_cmp.u_pending",
-    "u_crd.u_sched.u_end_cmp.u_vector",
-    "u_crd.u_sched.u_end_cmp.u_fail",
-    "u_crd.u_sched.u_end_cmp.u_done",
-    "u_crd.u_sched.u_queue_cmp.u_pending",
-    "u_crd.u_sched.u_queue_cmp.u_vector",
-    "u_crd.u_sched.u_queue_cmp.u_fail",
-    "u_crd.u_sched.u_queue_cmp.u_done",
-    "u_crd.u_sched.u_moved_cmp.u_pending",
-    "u_crd.u_sched.u_moved_cmp.u_vector",
-    "u_crd.u_sched.u_moved_cmp.u_fail",
-    "u_crd.u_sched.u_moved_cmp.u_done",
+    "u_crd.u_sched.u_gain_cmp.u_seq.u_pending",
+    "u_crd.u_sched.u_gain_cmp.u_seq.u_vector",
+    "u_crd.u_sched.u_gain_cmp.u_seq.u_fail",
+    "u_crd.u_sched.u_gain_cmp.u_seq.u_done",
+    "u_crd.u_sched.u_held_cmp.u_seq.u_pending",
+    "u_crd.u_sched.u_held_cmp.u_seq.u_vector",
+    "u_crd.u_sched.u_held_cmp.u_seq.u_fail",
+    "u_crd.u_sched.u_held_cmp.u_seq.u_done",
+    "u_crd.u_sched.u_end_cmp.u_seq.u_pending",
+    "u_crd.u_sched.u_end_cmp.u_seq.u_vector",
+    "u_crd.u_sched.u_end_cmp.u_seq.u_fail",
+    "u_crd.u_sched.u_end_cmp.u_seq.u_done",
+    "u_crd.u_sched.u_queue_cmp.u_seq.u_pending",
+    "u_crd.u_sched.u_queue_cmp.u_seq.u_vector",
+    "u_crd.u_sched.u_queue_cmp.u_seq.u_fail",
+    "u_crd.u_sched.u_queue_cmp.u_seq.u_done",
+    "u_crd.u_sched.u_moved_cmp.u_seq.u_pending",
+    "u_crd.u_sched.u_moved_cmp.u_seq.u_vector",
+    "u_crd.u_sched.u_moved_cmp.u_seq.u_fail",
+    "u_crd.u_sched.u_moved_cmp.u_seq.u_done",
     "u_crd.u_sched.u_starve",
     "u_crd.u_sched.u_token",
-    "u_crd.u_msg.u_stale_cmp.u_pending",
-    "u_crd.u_msg.u_stale_cmp.u_vector",
-    "u_crd.u_msg.u_stale_cmp.u_fail",
-    "u_crd.u_msg.u_stale_cmp.u_done",
+    "u_crd.u_msg.u_stale_cmp.u_seq.u_pending",
+    "u_crd.u_msg.u_stale_cmp.u_seq.u_vector",
+    "u_crd.u_msg.u_stale_cmp.u_seq.u_fail",
+    "u_crd.u_msg.u_stale_cmp.u_seq.u_done",
     "u_crd.u_msg.u_newest",
     "u_crd.u_msg.u_holdoff",
     "u_crd.u_msg.u_known",
@@ -581,18 +581,18 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_crd.u_msg.u_peer_arb.u_pointer",
     "u_crd.u_msg.u_offer",
     "u_crd.u_msg.u_body",
-    "u_rob.u_cmp_seq_expected.u_pending",
-    "u_rob.u_cmp_seq_expected.u_vector",
-    "u_rob.u_cmp_seq_expected.u_fail",
-    "u_rob.u_cmp_seq_expected.u_done",
-    "u_rob.u_cmp_limit_expected.u_pending",
-    "u_rob.u_cmp_limit_expected.u_vector",
-    "u_rob.u_cmp_limit_expected.u_fail",
-    "u_rob.u_cmp_limit_expected.u_done",
-    "u_rob.u_cmp_seq_freed.u_pending",
-    "u_rob.u_cmp_seq_freed.u_vector",
-    "u_rob.u_cmp_seq_freed.u_fail",
-    "u_rob.u_cmp_seq_freed.u_done",
+    "u_rob.u_cmp_seq_expected.u_seq.u_pending",
+    "u_rob.u_cmp_seq_expected.u_seq.u_vector",
+    "u_rob.u_cmp_seq_expected.u_seq.u_fail",
+    "u_rob.u_cmp_seq_expected.u_seq.u_done",
+    "u_rob.u_cmp_limit_expected.u_seq.u_pending",
+    "u_rob.u_cmp_limit_expected.u_seq.u_vector",
+    "u_rob.u_cmp_limit_expected.u_seq.u_fail",
+    "u_rob.u_cmp_limit_expected.u_seq.u_done",
+    "u_rob.u_cmp_seq_freed.u_seq.u_pending",
+    "u_rob.u_cmp_seq_freed.u_seq.u_vector",
+    "u_rob.u_cmp_seq_freed.u_seq.u_fail",
+    "u_rob.u_cmp_seq_freed.u_seq.u_done",
     "u_rob.u_s1_valid",
     "u_rob.u_s1_stuck",
     "u_rob.u_s1_wait",
@@ -928,15 +928,15 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_rob.g_win[63].u_win.u_wait",
     "u_rob.u_release_arb.u_pointer",
     "u_rob.u_release_stage",
-    "u_rob.u_cmp_release.u_pending",
-    "u_rob.u_cmp_release.u_vector",
-    "u_rob.u_cmp_release.u_fail",
-    "u_rob.u_cmp_release.u_done",
+    "u_rob.u_cmp_release.u_seq.u_pending",
+    "u_rob.u_cmp_release.u_seq.u_vector",
+    "u_rob.u_cmp_release.u_seq.u_fail",
+    "u_rob.u_cmp_release.u_seq.u_done",
     "u_rob.u_scan",
-    "u_rob.u_cmp_source.u_pending",
-    "u_rob.u_cmp_source.u_vector",
-    "u_rob.u_cmp_source.u_fail",
-    "u_rob.u_cmp_source.u_done",
+    "u_rob.u_cmp_source.u_seq.u_pending",
+    "u_rob.u_cmp_source.u_seq.u_vector",
+    "u_rob.u_cmp_source.u_seq.u_fail",
+    "u_rob.u_cmp_source.u_seq.u_done",
     "u_rob.u_flush_pend",
     "u_rob.u_flush_state",
     "u_rob.u_flush_win",
@@ -3466,22 +3466,22 @@ task automatic inj_flip(int index, int position);
     221: `INJ_FLIP(u_dut.u_spr.u_events, 10)
     222: `INJ_FLIP(u_dut.u_crd.u_state, 9)
     223: `INJ_FLIP(u_dut.u_crd.u_quiet, 16)
-    224: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_pending, 1)
-    225: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_vector, 4)
-    226: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_fail, 1)
-    227: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_done, 1)
-    228: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_pending, 1)
-    229: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_vector, 4)
-    230: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_fail, 1)
-    231: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_done, 1)
-    232: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_pending, 1)
-    233: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_vector, 4)
-    234: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_fail, 1)
-    235: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_done, 1)
-    236: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_pending, 1)
-    237: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_vector, 4)
-    238: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_fail, 1)
-    239: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_done, 1)
+    224: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_pending, 1)
+    225: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_vector, 4)
+    226: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_fail, 1)
+    227: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_done, 1)
+    228: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_pending, 1)
+    229: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_vector, 4)
+    230: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_fail, 1)
+    231: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_done, 1)
+    232: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_pending, 1)
+    233: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_vector, 4)
+    234: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_fail, 1)
+    235: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_done, 1)
+    236: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_pending, 1)
+    237: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_vector, 4)
+    238: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_fail, 1)
+    239: `INJ_FLIP(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_done, 1)
     240: `INJ_FLIP(u_dut.u_crd.u_src.g_flow[0].u_flow, 35)
     241: `INJ_FLIP(u_dut.u_crd.u_src.g_flow[1].u_flow, 35)
     242: `INJ_FLIP(u_dut.u_crd.u_src.g_flow[2].u_flow, 35)
@@ -3548,42 +3548,42 @@ task automatic inj_flip(int index, int position);
     303: `INJ_FLIP(u_dut.u_crd.u_src.g_flow[63].u_flow, 35)
     304: `INJ_FLIP(u_dut.u_crd.u_src.u_edge, 192)
     305: `INJ_FLIP(u_dut.u_crd.u_src.u_elig, 64)
-    306: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_pending, 1)
-    307: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_vector, 4)
-    308: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_fail, 1)
-    309: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_done, 1)
-    310: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_pending, 1)
-    311: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_vector, 4)
-    312: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_fail, 1)
-    313: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_done, 1)
-    314: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_pending, 1)
-    315: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_vector, 4)
-    316: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_fail, 1)
-    317: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_done, 1)
-    318: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_pending, 1)
-    319: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_vector, 4)
-    320: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_fail, 1)
-    321: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_done, 1)
+    306: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_pending, 1)
+    307: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_vector, 4)
+    308: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_fail, 1)
+    309: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_done, 1)
+    310: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_pending, 1)
+    311: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_vector, 4)
+    312: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_fail, 1)
+    313: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_done, 1)
+    314: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_pending, 1)
+    315: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_vector, 4)
+    316: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_fail, 1)
+    317: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_done, 1)
+    318: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_pending, 1)
+    319: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_vector, 4)
+    320: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_fail, 1)
+    321: `INJ_FLIP(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_done, 1)
     322: `INJ_FLIP(u_dut.u_crd.u_dst.u_sync_arb.u_pointer, 6)
     323: `INJ_FLIP(u_dut.u_crd.u_dst.u_sync_s1, 7)
-    324: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_pending, 1)
-    325: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_vector, 4)
-    326: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_fail, 1)
-    327: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_done, 1)
-    328: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_pending, 1)
-    329: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_vector, 4)
-    330: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_fail, 1)
-    331: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_done, 1)
+    324: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_pending, 1)
+    325: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_vector, 4)
+    326: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_fail, 1)
+    327: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_done, 1)
+    328: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_pending, 1)
+    329: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_vector, 4)
+    330: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_fail, 1)
+    331: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_done, 1)
     332: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_arb.u_pointer, 6)
     333: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep, 7)
-    334: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_pending, 1)
-    335: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_vector, 4)
-    336: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_fail, 1)
-    337: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_done, 1)
-    338: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_pending, 1)
-    339: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_vector, 4)
-    340: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_fail, 1)
-    341: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_done, 1)
+    334: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_pending, 1)
+    335: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_vector, 4)
+    336: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_fail, 1)
+    337: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_done, 1)
+    338: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_pending, 1)
+    339: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_vector, 4)
+    340: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_fail, 1)
+    341: `INJ_FLIP(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_done, 1)
     342: `INJ_FLIP(u_dut.u_crd.u_dst.u_reserved, 10)
     343: `INJ_FLIP(u_dut.u_crd.u_dst.g_win[0].u_req, 42)
     344: `INJ_FLIP(u_dut.u_crd.u_dst.g_win[0].u_main, 42)
@@ -3780,32 +3780,32 @@ task automatic inj_flip(int index, int position);
     535: `INJ_FLIP(u_dut.u_crd.u_sched.u_gc_arb.u_pointer, 6)
     536: `INJ_FLIP(u_dut.u_crd.u_sched.u_be_arb.u_pointer, 6)
     537: `INJ_FLIP(u_dut.u_crd.u_sched.u_pick_s1, 7)
-    538: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_pending, 1)
-    539: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_vector, 4)
-    540: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_fail, 1)
-    541: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_done, 1)
-    542: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_pending, 1)
-    543: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_vector, 4)
-    544: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_fail, 1)
-    545: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_done, 1)
-    546: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_pending, 1)
-    547: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_vector, 4)
-    548: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_fail, 1)
-    549: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_done, 1)
-    550: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_pending, 1)
-    551: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_vector, 4)
-    552: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_fail, 1)
-    553: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_done, 1)
-    554: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_pending, 1)
-    555: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_vector, 4)
-    556: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_fail, 1)
-    557: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_done, 1)
+    538: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_pending, 1)
+    539: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_vector, 4)
+    540: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_fail, 1)
+    541: `INJ_FLIP(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_done, 1)
+    542: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_pending, 1)
+    543: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_vector, 4)
+    544: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_fail, 1)
+    545: `INJ_FLIP(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_done, 1)
+    546: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_pending, 1)
+    547: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_vector, 4)
+    548: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_fail, 1)
+    549: `INJ_FLIP(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_done, 1)
+    550: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_pending, 1)
+    551: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_vector, 4)
+    552: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_fail, 1)
+    553: `INJ_FLIP(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_done, 1)
+    554: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_pending, 1)
+    555: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_vector, 4)
+    556: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_fail, 1)
+    557: `INJ_FLIP(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_done, 1)
     558: `INJ_FLIP(u_dut.u_crd.u_sched.u_starve, 18)
     559: `INJ_FLIP(u_dut.u_crd.u_sched.u_token, 18)
-    560: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_pending, 1)
-    561: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_vector, 4)
-    562: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_fail, 1)
-    563: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_done, 1)
+    560: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_pending, 1)
+    561: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_vector, 4)
+    562: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_fail, 1)
+    563: `INJ_FLIP(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_done, 1)
     564: `INJ_FLIP(u_dut.u_crd.u_msg.u_newest, 192)
     565: `INJ_FLIP(u_dut.u_crd.u_msg.u_holdoff, 256)
     566: `INJ_FLIP(u_dut.u_crd.u_msg.u_known, 32)
@@ -3817,18 +3817,18 @@ task automatic inj_flip(int index, int position);
     572: `INJ_FLIP(u_dut.u_crd.u_msg.u_peer_arb.u_pointer, 4)
     573: `INJ_FLIP(u_dut.u_crd.u_msg.u_offer, 8)
     574: `INJ_FLIP(u_dut.u_crd.u_msg.u_body, 320)
-    575: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_pending, 1)
-    576: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_vector, 4)
-    577: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_fail, 1)
-    578: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_done, 1)
-    579: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_pending, 1)
-    580: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_vector, 4)
-    581: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_fail, 1)
-    582: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_done, 1)
-    583: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_pending, 1)
-    584: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_vector, 4)
-    585: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_fail, 1)
-    586: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_done, 1)
+    575: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_pending, 1)
+    576: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_vector, 4)
+    577: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_fail, 1)
+    578: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_done, 1)
+    579: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_pending, 1)
+    580: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_vector, 4)
+    581: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_fail, 1)
+    582: `INJ_FLIP(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_done, 1)
+    583: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_pending, 1)
+    584: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_vector, 4)
+    585: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_fail, 1)
+    586: `INJ_FLIP(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_done, 1)
     587: `INJ_FLIP(u_dut.u_rob.u_s1_valid, 1)
     588: `INJ_FLIP(u_dut.u_rob.u_s1_stuck, 1)
     589: `INJ_FLIP(u_dut.u_rob.u_s1_wait, 1)
@@ -4164,15 +4164,15 @@ task automatic inj_flip(int index, int position);
     919: `INJ_FLIP(u_dut.u_rob.g_win[63].u_win.u_wait, 11)
     920: `INJ_FLIP(u_dut.u_rob.u_release_arb.u_pointer, 6)
     921: `INJ_FLIP(u_dut.u_rob.u_release_stage, 2)
-    922: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_pending, 1)
-    923: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_vector, 4)
-    924: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_fail, 1)
-    925: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_done, 1)
+    922: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_seq.u_pending, 1)
+    923: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_seq.u_vector, 4)
+    924: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_seq.u_fail, 1)
+    925: `INJ_FLIP(u_dut.u_rob.u_cmp_release.u_seq.u_done, 1)
     926: `INJ_FLIP(u_dut.u_rob.u_scan, 7)
-    927: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_pending, 1)
-    928: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_vector, 4)
-    929: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_fail, 1)
-    930: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_done, 1)
+    927: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_seq.u_pending, 1)
+    928: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_seq.u_vector, 4)
+    929: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_seq.u_fail, 1)
+    930: `INJ_FLIP(u_dut.u_rob.u_cmp_source.u_seq.u_done, 1)
     931: `INJ_FLIP(u_dut.u_rob.u_flush_pend, 64)
     932: `INJ_FLIP(u_dut.u_rob.u_flush_state, 9)
     933: `INJ_FLIP(u_dut.u_rob.u_flush_win, 6)
@@ -4548,22 +4548,22 @@ task automatic inj_release(int index);
     221: `INJ_RELEASE(u_dut.u_spr.u_events)
     222: `INJ_RELEASE(u_dut.u_crd.u_state)
     223: `INJ_RELEASE(u_dut.u_crd.u_quiet)
-    224: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_pending)
-    225: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_vector)
-    226: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_fail)
-    227: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_done)
-    228: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_pending)
-    229: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_vector)
-    230: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_fail)
-    231: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_done)
-    232: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_pending)
-    233: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_vector)
-    234: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_fail)
-    235: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_done)
-    236: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_pending)
-    237: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_vector)
-    238: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_fail)
-    239: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_done)
+    224: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_pending)
+    225: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_vector)
+    226: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_fail)
+    227: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[0].u_grant_cmp.u_seq.u_done)
+    228: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_pending)
+    229: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_vector)
+    230: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_fail)
+    231: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[1].u_grant_cmp.u_seq.u_done)
+    232: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_pending)
+    233: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_vector)
+    234: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_fail)
+    235: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[2].u_grant_cmp.u_seq.u_done)
+    236: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_pending)
+    237: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_vector)
+    238: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_fail)
+    239: `INJ_RELEASE(u_dut.u_crd.u_src.g_lane[3].u_grant_cmp.u_seq.u_done)
     240: `INJ_RELEASE(u_dut.u_crd.u_src.g_flow[0].u_flow)
     241: `INJ_RELEASE(u_dut.u_crd.u_src.g_flow[1].u_flow)
     242: `INJ_RELEASE(u_dut.u_crd.u_src.g_flow[2].u_flow)
@@ -4630,42 +4630,42 @@ task automatic inj_release(int index);
     303: `INJ_RELEASE(u_dut.u_crd.u_src.g_flow[63].u_flow)
     304: `INJ_RELEASE(u_dut.u_crd.u_src.u_edge)
     305: `INJ_RELEASE(u_dut.u_crd.u_src.u_elig)
-    306: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_pending)
-    307: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_vector)
-    308: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_fail)
-    309: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_done)
-    310: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_pending)
-    311: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_vector)
-    312: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_fail)
-    313: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_done)
-    314: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_pending)
-    315: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_vector)
-    316: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_fail)
-    317: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_done)
-    318: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_pending)
-    319: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_vector)
-    320: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_fail)
-    321: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_done)
+    306: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_pending)
+    307: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_vector)
+    308: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_fail)
+    309: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[0].u_next_cmp.u_seq.u_done)
+    310: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_pending)
+    311: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_vector)
+    312: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_fail)
+    313: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[1].u_next_cmp.u_seq.u_done)
+    314: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_pending)
+    315: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_vector)
+    316: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_fail)
+    317: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[2].u_next_cmp.u_seq.u_done)
+    318: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_pending)
+    319: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_vector)
+    320: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_fail)
+    321: `INJ_RELEASE(u_dut.u_crd.u_dst.g_lane[3].u_next_cmp.u_seq.u_done)
     322: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sync_arb.u_pointer)
     323: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sync_s1)
-    324: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_pending)
-    325: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_vector)
-    326: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_fail)
-    327: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_done)
-    328: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_pending)
-    329: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_vector)
-    330: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_fail)
-    331: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_done)
+    324: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_pending)
+    325: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_vector)
+    326: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_fail)
+    327: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_next.u_seq.u_done)
+    328: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_pending)
+    329: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_vector)
+    330: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_fail)
+    331: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_limit.u_seq.u_done)
     332: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_arb.u_pointer)
     333: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep)
-    334: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_pending)
-    335: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_vector)
-    336: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_fail)
-    337: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_done)
-    338: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_pending)
-    339: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_vector)
-    340: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_fail)
-    341: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_done)
+    334: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_pending)
+    335: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_vector)
+    336: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_fail)
+    337: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_gain.u_seq.u_done)
+    338: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_pending)
+    339: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_vector)
+    340: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_fail)
+    341: `INJ_RELEASE(u_dut.u_crd.u_dst.u_sweep_held.u_seq.u_done)
     342: `INJ_RELEASE(u_dut.u_crd.u_dst.u_reserved)
     343: `INJ_RELEASE(u_dut.u_crd.u_dst.g_win[0].u_req)
     344: `INJ_RELEASE(u_dut.u_crd.u_dst.g_win[0].u_main)
@@ -4862,32 +4862,32 @@ task automatic inj_release(int index);
     535: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gc_arb.u_pointer)
     536: `INJ_RELEASE(u_dut.u_crd.u_sched.u_be_arb.u_pointer)
     537: `INJ_RELEASE(u_dut.u_crd.u_sched.u_pick_s1)
-    538: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_pending)
-    539: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_vector)
-    540: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_fail)
-    541: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_done)
-    542: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_pending)
-    543: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_vector)
-    544: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_fail)
-    545: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_done)
-    546: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_pending)
-    547: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_vector)
-    548: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_fail)
-    549: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_done)
-    550: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_pending)
-    551: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_vector)
-    552: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_fail)
-    553: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_done)
-    554: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_pending)
-    555: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_vector)
-    556: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_fail)
-    557: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_done)
+    538: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_pending)
+    539: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_vector)
+    540: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_fail)
+    541: `INJ_RELEASE(u_dut.u_crd.u_sched.u_gain_cmp.u_seq.u_done)
+    542: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_pending)
+    543: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_vector)
+    544: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_fail)
+    545: `INJ_RELEASE(u_dut.u_crd.u_sched.u_held_cmp.u_seq.u_done)
+    546: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_pending)
+    547: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_vector)
+    548: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_fail)
+    549: `INJ_RELEASE(u_dut.u_crd.u_sched.u_end_cmp.u_seq.u_done)
+    550: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_pending)
+    551: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_vector)
+    552: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_fail)
+    553: `INJ_RELEASE(u_dut.u_crd.u_sched.u_queue_cmp.u_seq.u_done)
+    554: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_pending)
+    555: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_vector)
+    556: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_fail)
+    557: `INJ_RELEASE(u_dut.u_crd.u_sched.u_moved_cmp.u_seq.u_done)
     558: `INJ_RELEASE(u_dut.u_crd.u_sched.u_starve)
     559: `INJ_RELEASE(u_dut.u_crd.u_sched.u_token)
-    560: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_pending)
-    561: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_vector)
-    562: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_fail)
-    563: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_done)
+    560: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_pending)
+    561: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_vector)
+    562: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_fail)
+    563: `INJ_RELEASE(u_dut.u_crd.u_msg.u_stale_cmp.u_seq.u_done)
     564: `INJ_RELEASE(u_dut.u_crd.u_msg.u_newest)
     565: `INJ_RELEASE(u_dut.u_crd.u_msg.u_holdoff)
     566: `INJ_RELEASE(u_dut.u_crd.u_msg.u_known)
@@ -4899,18 +4899,18 @@ task automatic inj_release(int index);
     572: `INJ_RELEASE(u_dut.u_crd.u_msg.u_peer_arb.u_pointer)
     573: `INJ_RELEASE(u_dut.u_crd.u_msg.u_offer)
     574: `INJ_RELEASE(u_dut.u_crd.u_msg.u_body)
-    575: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_pending)
-    576: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_vector)
-    577: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_fail)
-    578: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_done)
-    579: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_pending)
-    580: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_vector)
-    581: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_fail)
-    582: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_done)
-    583: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_pending)
-    584: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_vector)
-    585: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_fail)
-    586: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_done)
+    575: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_pending)
+    576: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_vector)
+    577: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_fail)
+    578: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_expected.u_seq.u_done)
+    579: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_pending)
+    580: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_vector)
+    581: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_fail)
+    582: `INJ_RELEASE(u_dut.u_rob.u_cmp_limit_expected.u_seq.u_done)
+    583: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_pending)
+    584: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_vector)
+    585: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_fail)
+    586: `INJ_RELEASE(u_dut.u_rob.u_cmp_seq_freed.u_seq.u_done)
     587: `INJ_RELEASE(u_dut.u_rob.u_s1_valid)
     588: `INJ_RELEASE(u_dut.u_rob.u_s1_stuck)
     589: `INJ_RELEASE(u_dut.u_rob.u_s1_wait)
@@ -5246,15 +5246,15 @@ task automatic inj_release(int index);
     919: `INJ_RELEASE(u_dut.u_rob.g_win[63].u_win.u_wait)
     920: `INJ_RELEASE(u_dut.u_rob.u_release_arb.u_pointer)
     921: `INJ_RELEASE(u_dut.u_rob.u_release_stage)
-    922: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_pending)
-    923: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_vector)
-    924: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_fail)
-    925: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_done)
+    922: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_seq.u_pending)
+    923: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_seq.u_vector)
+    924: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_seq.u_fail)
+    925: `INJ_RELEASE(u_dut.u_rob.u_cmp_release.u_seq.u_done)
     926: `INJ_RELEASE(u_dut.u_rob.u_scan)
-    927: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_pending)
-    928: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_vector)
-    929: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_fail)
-    930: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_done)
+    927: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_seq.u_pending)
+    928: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_seq.u_vector)
+    929: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_seq.u_fail)
+    930: `INJ_RELEASE(u_dut.u_rob.u_cmp_source.u_seq.u_done)
     931: `INJ_RELEASE(u_dut.u_rob.u_flush_pend)
     932: `INJ_RELEASE(u_dut.u_rob.u_flush_state)
     933: `INJ_RELEASE(u_dut.u_rob.u_flush_win)
