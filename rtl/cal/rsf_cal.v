@@ -4,7 +4,8 @@
 // pulse within one cycle of the expected boundary counts as on the grid, and
 // one further off realigns counters and timebase by the same step. Each
 // plane's next entry is read one slot ahead in a fixed phase, and APB uses
-// the cycles left over.
+// the cycles left over. After reset a sweep zeroes both calendar banks, and a
+// shadow access ahead of the sweep first has its 16-word block cleared.
 module rsf_cal (
     clk,
     rst_n,
@@ -55,7 +56,11 @@ module rsf_cal (
   localparam [RSF_SLOT_W-1:0] SlotTwo = 2;
   localparam [RSF_NUM_PLANES-1:0] FirstPlane = 1;
   localparam [StepW-1:0] StepForward = StepForwardInt[StepW-1:0];
-  localparam integer NumErr = 18;
+  localparam integer ClearBlockW = 4;
+  localparam integer ClearIndexW = RSF_CAL_AW - 1 - ClearBlockW;
+  localparam integer NumClearBlocks = 1 << ClearIndexW;
+  localparam [NumClearBlocks-1:0] OneBlock = 1;
+  localparam integer NumErr = 22;
 
   input wire clk;
   input wire rst_n;
@@ -129,9 +134,20 @@ module rsf_cal (
 
   wire                       init_done_q;
   wire [     RSF_CAL_AW-1:0] init_addr_q;
+  wire                       init_step;
   wire                       init_write;
   wire                       init_shadow_done;
+  wire                       apb_valid;
   wire                       apb_allowed;
+  wire [    ClearIndexW-1:0] apb_block;
+  wire [    ClearIndexW-1:0] sweep_block;
+  wire [ NumClearBlocks-1:0] block_clear_q;
+  wire                       demand_start;
+  wire                       demand_q;
+  wire                       demand_write;
+  wire                       demand_last;
+  wire [    ClearIndexW-1:0] demand_block_q;
+  wire [    ClearBlockW-1:0] demand_word_q;
   wire [ RSF_NUM_PLANES-1:0] look_hit;
   wire                       look_issue;
   wire [ RSF_NUM_PLANES-1:0] look_valid_q;
@@ -363,13 +379,20 @@ module rsf_cal (
   );
 
   // calendar clear after reset
-  // Both banks are zeroed after reset, shadow bank first. An APB access waits
-  // only until the sweep has passed its address, which software writing in
-  // ascending order hardly notices.
-  assign init_write = ~init_done_q & ~apb_issue;
+  // Both banks are zeroed after reset, shadow bank first, and no swap or
+  // look-ahead read happens before the sweep ends. A shadow access whose word
+  // the sweep has not reached yet would wait thousands of cycles, so we clear
+  // that word's block at once and mark it, and the sweep later skips marked
+  // blocks. An access inside the block being swept waits for the sweep.
+  assign apb_valid = csr_cal_wr_valid | csr_cal_rd_valid;
+  assign apb_block = csr_cal_addr[RSF_CAL_AW-2:ClearBlockW];
+  assign sweep_block = init_addr_q[RSF_CAL_AW-2:ClearBlockW];
   assign init_shadow_done = init_addr_q[RSF_CAL_AW-1];
   assign apb_allowed = init_done_q | init_shadow_done |
-                       (csr_cal_addr < init_addr_q[RSF_CAL_AW-2:0]);
+                       (csr_cal_addr < init_addr_q[RSF_CAL_AW-2:0]) | block_clear_q[apb_block];
+
+  assign init_step = ~init_done_q & ~apb_issue & ~demand_q;
+  assign init_write = init_step & (init_shadow_done | ~block_clear_q[sweep_block]);
 
   rsf_preg #(
       .WIDTH(1)
@@ -377,7 +400,7 @@ module rsf_cal (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (init_write),
+      .en   (init_step),
       .d    (&init_addr_q),
       .q    (init_done_q),
       .err  (reg_err[13])
@@ -389,10 +412,63 @@ module rsf_cal (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (init_write),
+      .en   (init_step),
       .d    (init_addr_q + 1'b1),
       .q    (init_addr_q),
       .err  (reg_err[14])
+  );
+
+  // block clear on demand
+  assign demand_start = apb_valid & ~apb_allowed & ~demand_q & (apb_block != sweep_block);
+  assign demand_write = demand_q & ~apb_issue;
+  assign demand_last  = demand_write & (&demand_word_q);
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_demand (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (demand_start | (demand_q & ~demand_last)),
+      .q    (demand_q),
+      .err  (reg_err[18])
+  );
+
+  rsf_preg #(
+      .WIDTH(ClearIndexW)
+  ) u_demand_block (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (demand_start),
+      .d    (apb_block),
+      .q    (demand_block_q),
+      .err  (reg_err[19])
+  );
+
+  rsf_preg #(
+      .WIDTH(ClearBlockW)
+  ) u_demand_word (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (demand_write),
+      .d    (demand_word_q + 1'b1),
+      .q    (demand_word_q),
+      .err  (reg_err[20])
+  );
+
+  rsf_preg #(
+      .WIDTH(NumClearBlocks)
+  ) u_block_clear (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (demand_last),
+      .d    (block_clear_q | (OneBlock << demand_block_q)),
+      .q    (block_clear_q),
+      .err  (reg_err[21])
   );
 
   // look-ahead reads
@@ -446,8 +522,7 @@ module rsf_cal (
   // APB shadow-bank access
   // Held off between the swap decision and the boundary, when the shadow bank
   // is already being read for the new superframe.
-  assign apb_issue = (csr_cal_wr_valid | csr_cal_rd_valid) & apb_allowed & ~(|look_hit) &
-                     ~take_q & ~take_now & ~move & ~ack_q;
+  assign apb_issue = apb_valid & apb_allowed & ~(|look_hit) & ~take_q & ~take_now & ~move & ~ack_q;
 
   rsf_preg #(
       .WIDTH(1)
@@ -466,12 +541,13 @@ module rsf_cal (
   };
 
   // calendar RAM
-  assign ram_en = init_write | look_issue | apb_issue;
-  assign ram_we = init_write | (apb_issue & csr_cal_wr_valid);
+  assign ram_en = init_write | demand_write | look_issue | apb_issue;
+  assign ram_we = init_write | demand_write | (apb_issue & csr_cal_wr_valid);
   assign ram_addr = apb_issue ? {~bank_q, csr_cal_addr} :
                     look_issue ? {read_bank, look_plane, look_slot} :
+                    demand_q ? {~bank_q, demand_block_q, demand_word_q} :
                     {~init_shadow_done, init_addr_q[RSF_CAL_AW-2:0]};
-  assign ram_wdata = init_write ? {RSF_CAL_ENTRY_W{1'b0}} : write_entry;
+  assign ram_wdata = apb_issue ? write_entry : {RSF_CAL_ENTRY_W{1'b0}};
 
   rsf_ram_sp #(
       .DEPTH (RSF_CAL_WORDS),

@@ -1,6 +1,7 @@
 // APB4 register block.
 // Address decode and read data are registered in the setup phase, and every
-// access outside the calendar completes in its first access cycle. Writes
+// access outside the calendar completes in its first access cycle, unless it
+// began while the core was still in reset. Writes
 // take effect at the end of the access phase under pstrb. Mode registers are
 // written to shadow copies and become active in the cycle after the first
 // superframe start that follows a commit.
@@ -191,6 +192,8 @@ module rsf_csr (
 
   // APB phases
   wire setup;
+  wire late_setup;
+  wire request;
   wire access;
   wire write_access;
   wire ready_q;
@@ -277,6 +280,13 @@ module rsf_csr (
 
   assign setup = psel & ~penable;
   assign access = psel & penable & ready_q;
+
+  // The core reset leaves its synchronizer two cycles after rst_n rises, so
+  // the setup phase of an access started right after reset can be missed. We
+  // decode such an access in its access phase instead, at the cost of one or
+  // two wait states.
+  assign late_setup = psel & penable & ~ready_q & ~cal_pend_q;
+  assign request = setup | late_setup;
   assign write_access = access & pwrite;
 
   // address windows
@@ -395,7 +405,7 @@ module rsf_csr (
     slverr_d = slverr_q;
     cal_pend_d = cal_pend_q;
     prdata_d = prdata_q;
-    if (setup) begin
+    if (request) begin
       ready_d = ~cal_op;
       slverr_d = ~read_hit;
       cal_pend_d = cal_op;
@@ -430,7 +440,7 @@ module rsf_csr (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (setup),
+      .en   (request),
       .d    ({pwrite, paddr[RSF_CAL_AW:2], pwdata[RSF_CAL_ENTRY_W-1:0]}),
       .q    ({cal_write_q, cal_addr_q, cal_wdata_q}),
       .err  (reg_err[1])
@@ -818,7 +828,7 @@ module rsf_csr (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (setup & ~pwrite & (paddr == RSF_REG_TB_NOW_LO)),
+      .en   (request & ~pwrite & (paddr == RSF_REG_TB_NOW_LO)),
       .d    (cal_time[RSF_TIME_W-1:DataW]),
       .q    (tb_now_hi_q),
       .err  (reg_err[28])

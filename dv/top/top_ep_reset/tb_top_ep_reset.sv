@@ -33,6 +33,10 @@ module tb_top_ep_reset;
     $display("ep%0d held in reset until cycle %0d, %0d packets outstanding", VICTIM, release_cycle,
              tb_top.h.model.outstanding());
 
+    // A beat must be waiting when the reset ends
+    tb_top.h.drv[VICTIM].gap_pct = 0;
+    tb_top.h.queue_random(VICTIM, 4, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
+
     fork
       begin
         req = new;
