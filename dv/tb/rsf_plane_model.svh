@@ -170,6 +170,8 @@ class rsf_plane_model;
     item.in_plane = index;
     dst = item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO];
     if (!link_ok(ep)) begin
+      void'(sb.link_check(index, ep, item));
+      sb.trace("dead", index, item, now);
       sb.link_lost(index, item, "plane or link down");
       return;
     end
@@ -190,6 +192,7 @@ class rsf_plane_model;
     if (!link_out_ok(dst) && !ep_in_reset[dst]) begin
       dead_link_losses++;
       last_dead_link_loss = now;
+      sb.trace("dropped", index, item, now);
       sb.link_lost(index, item, "output link down");
       return;
     end

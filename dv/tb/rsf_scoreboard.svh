@@ -10,9 +10,20 @@ class rsf_scoreboard;
   longint delivered_packets[RSF_NUM_EP];
   bit endpoint_in_reset[RSF_NUM_EP];
 
+  // Data cells of one flow are printed at both ends of the planes with +trace_flow=<index>
+  int trace_flow = -1;
+
   function new(rsf_ref_model predictor, rsf_tb_config settings);
     model = predictor;
     cfg   = settings;
+    void'($value$plusargs("trace_flow=%d", trace_flow));
+  endfunction
+
+  function void trace(string where, int plane, rsf_cell item, longint now);
+    rsf_hdr_t h = rsf_decode_hdr(item.hdr);
+    if (h.kind != RSF_KIND_CREDIT || rsf_flow(h.src, h.dst, h.cls) != trace_flow) return;
+    $display("trace %0d: %s plane %0d seq %0d packet %0d SOP %0d EOP %0d", now, where, plane,
+             h.seq, item.pkt_no, h.sop, h.eop);
   endfunction
 
   function void error(string msg);
@@ -100,11 +111,19 @@ class rsf_scoreboard;
 
   // Cell complete at a plane input; returns 0 pass, 1 drop, 2 corrupt
   function int link_in(int plane, int ep, rsf_cell item, longint now);
+    if (!link_check(plane, ep, item)) return 1;
+    trace("in", plane, item, now);
+    return model.match_fault(plane, ep, rsf_decode_hdr(item.hdr), item.payload, now);
+  endfunction
+
+  // Checks a cell the endpoint sent, also into a dead plane, because it has used its sequence
+  // number either way. Returns 0 when the header cannot be trusted.
+  function bit link_check(int plane, int ep, rsf_cell item);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
 
     if (!rsf_hdr_crc_ok(item.hdr)) begin
       error($sformatf("plane %0d: ep%0d sent header %016x with a bad CRC-8", plane, ep, item.hdr));
-      return 1;
+      return 0;
     end
     if ((h.kind == RSF_KIND_KEEPALIVE || h.kind == RSF_KIND_CTRL) &&
         (h.cls != 0 || !h.sop || !h.eop || h.size != 0 ||
@@ -146,7 +165,7 @@ class rsf_scoreboard;
       end
       default: error($sformatf("plane %0d: unexpected scheduled cell from ep%0d", plane, ep));
     endcase
-    return model.match_fault(plane, ep, h, item.payload, now);
+    return 1;
   endfunction
 
   // Returns the packet number the cell belongs to
@@ -237,6 +256,7 @@ class rsf_scoreboard;
   // Cell starts on a plane output toward ep
   function void link_out(int plane, int ep, rsf_cell item, longint now);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
+    trace("out", plane, item, now);
     if (endpoint_in_reset[ep]) return;
     if (item.corrupted) begin
       model.exp_drop[ep][RSF_DROP_RX_HDR_CRC]++;

@@ -25,6 +25,12 @@ module tb_top_dead_peer;
     if (e != VICTIM) tb_top.h.queue_random(e, 20, RSF_MIN_PKT_BYTES, 1500, 16'h7, 4'hF);
 
     tb_top.h.wait_quiescent(150_000, 2 * tb_top.h.cfg.refresh + 512);
+    begin
+      bit [31:0] flushed;
+      tb_top.h.read_reg(SOURCE, RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_ING_FLUSH), flushed);
+      $display("ep%0d: s_axis_tready %0b, ING_FLUSH %0d", SOURCE, tb_top.h.s_axis_tready[SOURCE],
+               flushed);
+    end
     tb_top.h.final_checks(1, 1);
     tb_top.h.finish("top_dead_peer");
   end
