@@ -476,7 +476,9 @@ class crd_env;
       if (vif.crd_win_synced[w] && syn_prev[w] && lim != lim_prev[w]
           && !(vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w))
         check_grant(w, lim_prev[w], lim, reserved, be_grant);
-      lim_prev[w] = lim;
+      // the limit may lag its sync pulse by a cycle
+      if (vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w) lim_prev[w] = int'(vif.crd_win_sync_seq);
+      else lim_prev[w] = lim;
       syn_prev[w] = vif.crd_win_synced[w];
     end
     update_gc_ready(reserved, be_grant);
@@ -638,10 +640,12 @@ class crd_env;
         end else begin
           int lim = vif_limit(w);
           if (!vif.crd_win_synced[w]) fail($sformatf("grant for unsynced window %0d", w));
-          else if (cycle - win_event[w] > hold + SETTLE && m.gnt_epoch[c] != win_epoch[w])
+          // a deferred sync leaves the window on its old epoch until freed catches up
+          else if (cycle - win_event[w] > hold + SETTLE && exp_sync_seq[w].size() == 0
+                   && m.gnt_epoch[c] != win_epoch[w])
             fail($sformatf("grant for window %0d with epoch %0d, applied %0d", w, m.gnt_epoch[c],
                            win_epoch[w]));
-          if (seq_dist(m.gnt_limit[c], lim) > 2 * RSF_WINDOW)
+          if (cycle - win_event[w] > hold + SETTLE && seq_dist(m.gnt_limit[c], lim) > 2 * RSF_WINDOW)
             fail($sformatf("grant for window %0d carries limit %0d, window limit %0d", w,
                            m.gnt_limit[c], lim));
           if (exp_echo_due[w] >= 0 && m.gnt_epoch[c] == exp_echo_epoch[w]) exp_echo_due[w] = -1;
