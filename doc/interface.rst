@@ -176,8 +176,11 @@ While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
 Every register takes its reset value. After reset the block is disabled until
 software sets ``CTRL.ENABLE``. While disabled, no port accepts a transfer:
 ``s_axis_tready`` is low, nothing is sent on any plane, and no receive credit
-is returned. The APB port works in every state except reset, and an access in
-the first cycle after reset is answered normally.
+is returned. The APB port works in every state except reset. Because
+``rst_n`` is released through the synchronizer, an access whose setup phase
+falls in the first or second cycle after ``rst_n`` rises is decoded in its
+access phase instead and sees two or one wait states. It is otherwise answered
+normally, and a write takes effect.
 
 When ``CTRL.ENABLE`` goes high, each plane receiver returns four credits (four
 one-cycle pulses on ``pl_rx_credit[p]``) and the endpoint starts its quiet
@@ -609,6 +612,16 @@ slot on a plane the peer cannot receive on is skipped like a slot on a down
 plane. A scheduled cell that was popped for a slot and cannot start in it is
 dropped (``TX_SCHED_MISS``).
 
+When a plane or one of its links dies, the cells inside it are lost. So are
+the cells an endpoint starts on the plane before it marks the plane down, and
+the cells that peers send toward an endpoint on its dead link until its new
+receive mask reaches them. That can take ``KA_TIMEOUT`` plus one ``REFRESH``
+period and the plane latency. Every such cell has used its sequence number,
+and its window skips it after ``GAP_TIMEOUT`` as a gap. A packet that lost a
+cell is dropped whole and counted once (``RSM_GAP``, ``RSM_NO_SOP`` or
+``RSM_LENGTH``), while a lost single-cell packet leaves no count. No other
+packet is lost and no packet that lost a cell is delivered.
+
 Ingress
 =======
 
@@ -634,6 +647,19 @@ A window releases the cell at ``expected`` when it is present and advances
 ``next_seq`` beyond ``expected``, skips to the next present cell or to that
 ``next_seq`` and marks a gap. A cell that arrives in the same cycle as the
 timeout that would skip it is accepted and nothing is skipped.
+
+Both triggers also fire on a cell that is only late, and the cell is then
+dropped as out of window when it arrives. ``GAP_TIMEOUT`` must therefore be
+at least the worst in-flight time of a credit cell, from the cycle its
+sequence number is consumed to its arrival here. A credit cell waits in a
+plane's output queue toward its destination behind at most 511 other cells,
+because every such cell is covered by the credit space or by the admissible
+load of the scheduled partition, and the two add up to the 512 cells of the
+resequencing memory. Each cell takes 18 cycles on the link, so with 200-cycle
+planes the bound is 511 * 18 + 200 = 9,398 cycles. The reset value of 10,240
+cycles leaves 46 cell times for control cells queued ahead, and slower planes
+need a larger value. Note that a lost cell now stalls its window, and the
+up to 64 cells of credit space it holds, for the whole timeout.
 
 Reassembly delivers a packet contiguously on ``m_axis`` once it is complete.
 A packet is dropped whole, counted once, when a gap falls inside it, a cell
@@ -848,8 +874,9 @@ Registers are 32 bits wide at word-aligned byte offsets. A write must have all
 four ``pstrb`` bits set. A write with other strobes is ignored and answered
 with ``pslverr``, as is any access to an offset with no register. Writes to
 read-only registers are ignored. Every access completes with ``pready`` in
-its access phase, except calendar accesses, which complete within 32 cycles.
-Unused bits read as zero.
+its access phase, except calendar accesses, which complete within 32 cycles,
+and an access right after reset (`Reset and enable`_). Unused bits read as
+zero.
 
 .. list-table::
    :header-rows: 1
@@ -939,7 +966,7 @@ Unused bits read as zero.
    * - 0x054
      - ``GAP_TIMEOUT``
      - RW
-     - 512
+     - 10240
      - 15:0 cycles
    * - 0x058
      - ``SCHED_TIMEOUT``
@@ -1124,6 +1151,14 @@ A calendar entry holds the destination in bits 3:0, the class in bits 5:4 and
 a valid bit in bit 6. Bit 7 reads back the stored parity (the XOR of bits 6:0)
 and is ignored on write. Entries address the shadow bank.
 
+After reset a sweep writes zero to both banks, shadow bank first, and takes a
+little over 8,192 cycles. Swaps and look-ahead reads start only when it ends,
+so an earlier ``CAL_CTRL.ARM`` waits for it. Software can program the shadow
+bank at once. An access to a word the sweep has not reached yet first clears
+the aligned block of 16 words that holds it, which the sweep then skips, and
+completes in about 20 cycles. For example, a write to plane 3, slot 1000 (word
+4,072) right after reset clears words 4,064 to 4,079 of the shadow bank.
+
 Shadow configuration
 --------------------
 
@@ -1186,6 +1221,9 @@ Changes from the architecture
 * A sync for a synced window whose ``next_seq`` lies inside ``[freed,
   limit]`` is deferred until ``freed`` reaches it. This is used by idle
   credit reclaim and mode changes.
+* The ``GAP_TIMEOUT`` reset value is 10,240 cycles instead of 512. At 512
+  cycles cells that were queued in the planes under full load were skipped
+  and then dropped on arrival (`Resequencing and egress`_ gives the bound).
 * Idle credit reclaim, peer loss, receive masks with rotating control cells,
   busy-plane keepalives with a free calendar slot in every 8, the one-cycle
   pulse tolerance with countdown reload, and the mode change hold are new.
