@@ -70,7 +70,7 @@ test_for() {
 }
 
 # take lines from each class until its share has a fault
-next_id=$(awk -F'\t' 'NR > 2 {n++} END {print n + 1}' "$table")
+next_id=$(awk -F'\t' 'NR > 2 {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 1}' "$table")
 draw_from() {
   local lines="$1" want="$2" made=0 row file rest line text new
   while IFS= read -r row; do
