@@ -12,20 +12,41 @@ foreach macro $rsf_macros {
 read_verilog build/synth/${top}.v
 link_design $top
 
-# Without a clock port (a combinational primitive) the delays use a virtual clock.
+# The design constraints apply wherever there is a clock port. A combinational
+# primitive gets a virtual clock with the same port delays.
 set clock_period 15.625
-set io_fraction 0.3
 if {[llength [get_ports -quiet clk]]} {
-  create_clock -name clk -period $clock_period [get_ports clk]
-  set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+  source syn/constraint.sdc
 } else {
+  set io_fraction 0.3
   create_clock -name clk -period $clock_period
-  set data_inputs [all_inputs]
+  set_input_delay [expr {$clock_period * $io_fraction}] -clock clk [all_inputs]
+  set_output_delay [expr {$clock_period * $io_fraction}] -clock clk [all_outputs]
 }
-set_input_delay [expr {$clock_period * $io_fraction}] -clock clk $data_inputs
-set_output_delay [expr {$clock_period * $io_fraction}] -clock clk [all_outputs]
 set_load 0.01 [all_outputs]
 
-report_checks -path_delay max -digits 3
+# The synchronized reset is not buffered before placement, so only data pins
+# are timed here. Recovery and removal are checked after layout.
+set sta_recovery_removal_checks_enabled 0
+
 report_worst_slack -max -digits 3
 report_tns -digits 3
+
+set path_fields {fanout cap net}
+
+puts "\n==== register to register, worst endpoints"
+report_checks -path_delay max -digits 3 -fields $path_fields \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 10 -endpoint_path_count 1
+
+puts "\n==== input to register"
+report_checks -path_delay max -digits 3 -fields $path_fields \
+  -from [all_inputs] -to [all_registers -data_pins]
+
+puts "\n==== register to output"
+report_checks -path_delay max -digits 3 -fields $path_fields \
+  -from [all_registers -clock_pins] -to [all_outputs]
+
+puts "\n==== every endpoint below 2 ns of slack"
+report_checks -path_delay max -digits 3 -format end -group_path_count 200 \
+  -endpoint_path_count 1 -slack_max 2.0

@@ -16,12 +16,21 @@ foreach macro $rsf_macros {
   read_liberty -lib $ref/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
 }
 
-read_slang -D RSF_SRAM_MACROS -f $filelist --top $top
+read_slang -D RSF_SRAM_MACROS -f $filelist --top $top --best-effort-hierarchy
 hierarchy -check -top $top
-synth -top $top -flatten
+
+# The instances of the top stay modules of their own and everything below
+# them is flattened, so area and paths are reported per unit and abc maps one
+# unit at a time.
+setattr -mod -set keep_hierarchy 1 $top/t:* %M
+synth -top $top -flatten -noabc
 dfflibmap -liberty $stdlib
 abc -D 15625 -liberty $stdlib
 opt_clean -purge
+
+# Flops are named after their outputs for the timing reports. The yosys
+# prefix is needed because Tcl has its own rename.
+yosys rename -wire -suffix _reg t:sg13g2_*df*
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 setundef -zero
 splitnets -ports
