@@ -150,6 +150,7 @@ module rsf_crd_dst (
   wire                             sync_chosen;
   wire                             sync_defer;
   wire                             sync_requeue;
+  wire                             sync_needed;
   wire [            RSF_SEQ_W-1:0] sync_rob_freed;
   wire [            RSF_SEQ_W-1:0] sync_full_limit;
   wire [            RSF_SEQ_W-1:0] defer_next_gap;
@@ -162,8 +163,8 @@ module rsf_crd_dst (
   wire                             sync_any;
   wire                             sync_arb_err;
   wire                             sync_cancel_sel;
-  wire [              RSF_WIN_W:0] sync_s1_q;
-  wire [              RSF_WIN_W:0] sync_s1_d;
+  wire [    RSF_WIN_W+RSF_SEQ_W:0] sync_s1_q;
+  wire [    RSF_WIN_W+RSF_SEQ_W:0] sync_s1_d;
   wire                             sync_s1_err;
   wire                             sync_apply;
   wire [            RSF_WIN_W-1:0] sync_win;
@@ -285,13 +286,18 @@ module rsf_crd_dst (
       .err      (sync_arb_err)
   );
 
-  // A restart of the peer in flight cancels the chosen sync.
+  // A restart of the peer in flight cancels the chosen sync. We also take
+  // rob's freed of the picked window here, because deciding on the live value
+  // in the apply cycle made the pulse depend on an input within the cycle.
+  // An older freed only defers more, so it is safe.
   assign sync_cancel_sel = clear ||
       (restart_valid && (restart_peer == sync_sel[RSF_WIN_W-1:RSF_CLASS_W]));
-  assign sync_s1_d = {sync_any && !sync_cancel_sel, sync_sel};
+  assign sync_s1_d = {
+    sync_any && !sync_cancel_sel, sync_sel, rob_win_freed[sync_sel*RSF_SEQ_W+:RSF_SEQ_W]
+  };
 
   rsf_preg #(
-      .WIDTH(RSF_WIN_W + 1)
+      .WIDTH(RSF_WIN_W + RSF_SEQ_W + 1)
   ) u_sync_s1 (
       .clk  (clk),
       .rst_n(rst_n),
@@ -302,14 +308,14 @@ module rsf_crd_dst (
       .err  (sync_s1_err)
   );
 
-  assign sync_win = sync_s1_q[RSF_WIN_W-1:0];
-  assign sync_chosen = sync_s1_q[RSF_WIN_W] && !clear &&
+  assign sync_win = sync_s1_q[RSF_SEQ_W+:RSF_WIN_W];
+  assign sync_rob_freed = sync_s1_q[0+:RSF_SEQ_W];
+  assign sync_chosen = sync_s1_q[RSF_WIN_W+RSF_SEQ_W] && !clear &&
       !(restart_valid && (restart_peer == sync_win[RSF_WIN_W-1:RSF_CLASS_W]));
 
   // A sync whose next_seq lies inside [freed, limit] of a synced window waits
   // until rob has freed up to it, so no cell in flight is lost. We put it back
   // on the pending list and look again on a later pick.
-  assign sync_rob_freed = rob_win_freed[sync_win*RSF_SEQ_W+:RSF_SEQ_W];
   assign sync_full_limit = main_q[sync_win*MainW+:RSF_SEQ_W];
 
   rsf_seqcmp_chk u_defer_next (
@@ -344,8 +350,13 @@ module rsf_crd_dst (
 
   assign sync_defer = flag_q[sync_win*FlagW+FlagSynced] && !defer_next_behind && !defer_next_equal &&
                       (defer_next_gap <= defer_limit_gap);
-  assign sync_apply = sync_chosen && !sync_defer;
-  assign sync_requeue = sync_chosen && sync_defer;
+  // A sync request that arrives while its window is applied sees the old
+  // epoch and marks the window again. We drop that copy here, since its epoch
+  // is the applied one by now.
+  assign sync_needed = !flag_q[sync_win*FlagW+FlagSynced] ||
+      (req_q[sync_win*ReqW+3*RSF_SEQ_W+:RSF_EPOCH_W] != main_q[sync_win*MainW+MainW-RSF_EPOCH_W+:RSF_EPOCH_W]);
+  assign sync_apply = sync_chosen && sync_needed && !sync_defer;
+  assign sync_requeue = sync_chosen && sync_needed && sync_defer;
   assign sync_limit = main_q[sync_win*MainW+:ReserveW];
   assign sync_freed = main_q[sync_win*MainW+RSF_SEQ_W+:ReserveW];
   assign sync_next = req_q[sync_win*ReqW+:RSF_SEQ_W];
