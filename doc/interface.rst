@@ -409,6 +409,9 @@ announcements included. The receiver keeps the newest control sequence it has
 accepted from each peer. A control cell that is not ahead of it is dropped
 whole and counted (``CTL_STALE``). The first control cell after reset, and
 every restart announcement, is accepted and sets the tracked value.
+Control cells of one peer that arrive on different planes and finish less than
+72 cycles apart may be judged in either order, because each plane receive
+buffer holds four 18-cycle cells and is drained round robin.
 
 Grant scheduler
 ---------------
@@ -470,8 +473,8 @@ next_seq``, records the epoch, marks the window synced and queues a grant
 that echoes the epoch. When the window is synced and the request's
 ``next_seq`` lies inside ``[freed, limit]``, the sync is deferred instead. The
 window keeps accepting cells, its gap timeout uses the request's ``next_seq``,
-and the sync is applied in the cycle ``freed`` reaches that ``next_seq``, so
-no cell in flight is lost.
+and the sync is applied at most two cycles after ``freed`` reaches that
+``next_seq``, so no cell in flight is lost.
 
 A source that receives ``gnt_resync`` with its current epoch while synced
 finishes the packet in progress, sets ``limit = next_seq``, advances its

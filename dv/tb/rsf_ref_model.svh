@@ -29,6 +29,16 @@ class rsf_fault_rule;
   int fired_value;
 endclass
 
+// A control cell as judged by the model, kept while it can still swap with a later one
+typedef struct {
+  longint finish;
+  int plane;
+  int seq;
+  bit restart;
+  int tracked;
+  bit tracked_valid;
+} rsf_ctl_seen_t;
+
 class rsf_ref_model;
   rsf_tb_config cfg;
 
@@ -49,6 +59,12 @@ class rsf_ref_model;
   int ctl_seq[RSF_NUM_EP][RSF_NUM_EP];
 
   bit ctl_seq_valid[RSF_NUM_EP][RSF_NUM_EP];
+
+  // The design judges control cells of one peer from different planes in either order when they
+  // finish less than CTL_ORDER_WINDOW cycles apart, which is the depth of a plane receive buffer.
+  localparam int CTL_ORDER_WINDOW = RSF_RX_BUF_CELLS * RSF_CELL_BEATS;
+  rsf_ctl_seen_t ctl_recent[RSF_NUM_EP][RSF_NUM_EP][$];
+  int ctl_stale_margin[RSF_NUM_EP];
   int limit[TB_NUM_FLOWS];
   bit limit_valid[TB_NUM_FLOWS];
   int seq_next[TB_NUM_FLOWS];
@@ -135,11 +151,13 @@ class rsf_ref_model;
       end
     end
     for (int r = 0; r < RSF_NUM_DROPS; r++) exp_drop[ep][r] = 0;
+    ctl_stale_margin[ep] = 0;
     was_reset[ep] = 1;
     gap_group[ep] = 0;
     // Stale control, window and reassembly drops around a restart are counted but not predicted
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;
+      ctl_recent[ep][peer].delete();
       free_mask[peer][RSF_DROP_ING_FLUSH] = 1;
       for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) free_mask[peer][r] = 1;
       for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
@@ -157,9 +175,12 @@ class rsf_ref_model;
 
   // Control cell delivered to ep; returns 1 if the receiver keeps it. Cells that reach one endpoint
   // in the same cycle are taken lower plane first, which is the order the planes are stepped in.
-  function bit control_delivered(int ep, rsf_hdr_t h, bit [RSF_CELL_BITS-1:0] payload, longint now);
+  function bit control_delivered(int ep, rsf_hdr_t h, bit [RSF_CELL_BITS-1:0] payload,
+                                 longint now, int plane = 0);
     bit restart = payload[RSF_CTL_RESTART];
     int peer = h.src;
+
+    note_ctl_order(ep, peer, h.seq, restart, plane, now);
 
     if (!restart && ctl_seq_valid[ep][peer]) begin
       int ahead = rsf_seq_diff(h.seq, ctl_seq[ep][peer]);
@@ -193,6 +214,39 @@ class rsf_ref_model;
       end
     end
     return 1;
+  endfunction
+
+  function bit ctl_ahead(int seq, int tracked, bit tracked_valid);
+    int ahead = rsf_seq_diff(seq, tracked);
+    return !tracked_valid || (ahead != 0 && ahead < RSF_SEQ_HALF);
+  endfunction
+
+  // Close pairs from different planes whose order decides a stale verdict widen the CTL_STALE
+  // margin by one each. Swapping such a pair only matters when both cells were ahead of the value
+  // tracked before the earlier one, or when either is a restart announcement.
+  function void note_ctl_order(int ep, int peer, int seq, bit restart, int plane, longint now);
+    rsf_ctl_seen_t seen;
+
+    while (ctl_recent[ep][peer].size() > 0 &&
+           now - ctl_recent[ep][peer][0].finish >= CTL_ORDER_WINDOW)
+      void'(ctl_recent[ep][peer].pop_front());
+
+    foreach (ctl_recent[ep][peer][i]) begin
+      rsf_ctl_seen_t earlier = ctl_recent[ep][peer][i];
+      if (earlier.plane == plane || earlier.seq == seq) continue;
+      if (restart || earlier.restart ||
+          (ctl_ahead(earlier.seq, earlier.tracked, earlier.tracked_valid) &&
+           ctl_ahead(seq, earlier.tracked, earlier.tracked_valid)))
+        ctl_stale_margin[ep]++;
+    end
+
+    seen.finish = now;
+    seen.plane = plane;
+    seen.seq = seq;
+    seen.restart = restart;
+    seen.tracked = ctl_seq[ep][peer];
+    seen.tracked_valid = ctl_seq_valid[ep][peer];
+    ctl_recent[ep][peer].push_back(seen);
   endfunction
 
   // Fault rules, checked on every cell entering a plane

@@ -265,7 +265,7 @@ class rsf_scoreboard;
                         "header corrupted on plane %0d", plane));
       return;
     end
-    if (h.kind == RSF_KIND_CTRL) void'(model.control_delivered(ep, h, item.payload, now));
+    if (h.kind == RSF_KIND_CTRL) void'(model.control_delivered(ep, h, item.payload, now, plane));
   endfunction
 
   // Cell removed by the plane model (injected drop, dead plane or link)
@@ -303,23 +303,31 @@ class rsf_scoreboard;
     group_mask[RSF_DROP_RSM_NO_SOP] = 1;
     group_mask[RSF_DROP_RSM_LENGTH] = 1;
     for (int r = 0; r < RSF_NUM_DROPS; r++) begin
-      if (counts[r] != 0 || model.exp_drop[ep][r] != 0)
+      // Close pairs of control cells may be judged in either order, but a swap
+      // moves the count by one at a time, so the allowance stays small.
+      int margin = r == RSF_DROP_CTL_STALE ?
+          ((model.ctl_stale_margin[ep] < 2 + model.exp_drop[ep][r] / 20) ?
+           model.ctl_stale_margin[ep] : 2 + model.exp_drop[ep][r] / 20) : 0;
+      int distance = counts[r] - model.exp_drop[ep][r];
+      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || margin != 0)
         $display(
-            "ep%0d drop counter %0d: %0d (model %0d%s)",
+            "ep%0d drop counter %0d: %0d (model %0d%s%s)",
             ep,
             r,
             counts[r],
             model.exp_drop[ep][r],
+            margin != 0 ? $sformatf(" +/- %0d", margin) : "",
             model.free_mask[ep][r] ? ", not predicted" : ""
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
-      if (counts[r] != model.exp_drop[ep][r])
+      if (distance > margin || distance < -margin || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
-              "ep%0d: drop counter %0d reads %0d, model expects %0d",
+              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d",
               ep,
               r,
               counts[r],
-              model.exp_drop[ep][r]
+              model.exp_drop[ep][r],
+              margin
               ));
     end
     if ((model.free_mask[ep] & group_mask) == 0 && group != model.gap_group[ep])
