@@ -38,7 +38,7 @@ test:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	timeout 600 yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	timeout 1800 yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # protocol models, outside CI
 
