@@ -53,7 +53,7 @@ What is built and runs at the top level today:
   flows.
 - The resequencer with its 512-cell memory, reorder table, presence bitmaps,
   acceptance rule, gap timeout and freed-cell accounting, and reassembly with
-  every drop rule of the specification.
+  the drop rules of the credit classes.
 - The 48-bit timebase with superframe alignment and the double-buffered
   calendar RAM (the scheduled class that uses it is not built yet).
 - The APB4 register block with shadow registers applied at the superframe
