@@ -87,65 +87,132 @@ Interfaces between units
 ------------------------
 
 Queue indices are ``destination * 4 + class`` on the source side and
-``source * 4 + class`` on the destination side, and per-queue state crosses
-between units as wide buses with entry ``i`` in bits ``[W*i+W-1:W*i]``.
+``source * 4 + class`` on the destination side. Per-window and per-VOQ state
+never crosses a unit boundary as a bus of all 64 entries. It travels as an
+update of one entry (index and value) or as a lookup of one entry with a
+fixed latency. The only 64-bit vectors between units are summary bits, one
+per VOQ or window, and they are hints: a consumer that acts on one must
+confirm it with the owner. Every signal that leaves a unit leaves a flop,
+except RAM read data and the ``valid`` and ``ready`` of the handshakes named
+below. The latencies are localparams in ``rsf_params.vh``.
 
-VOQ status and pop
-   rsf_ing shows, for every VOQ, the cells of complete packets it holds, the
-   length of its head packet and whether that packet was accepted in
-   scheduled mode. rsf_spr pops a VOQ in the cycle a plane slot starts and
-   gets the cell back exactly three cycles later (``RSF_POP_LAT``), already
-   corrected, together with its SOP, EOP and size fields. Two pops of one VOQ
-   are at least four cycles apart, which is the closest two plane slots can
-   be. A cell with an uncorrectable error comes back flagged. rsf_spr leaves
-   its slot empty but still consumes its sequence number, so the destination
-   drops the packet by its gap rule.
+VOQ updates (rsf_ing to rsf_crd and rsf_spr)
+   rsf_ing sends one update per cycle at most, whenever the state of a VOQ
+   changes: ``ing_voq_upd_valid``, ``ing_voq_upd_voq``, ``ing_voq_upd_cells``
+   (cells of complete packets queued, 12 bits), ``ing_voq_upd_head_len``
+   (length of the head packet in cells, 0 when empty),
+   ``ing_voq_upd_head_sched`` (the head packet was accepted in scheduled
+   mode) and ``ing_voq_upd_head_new`` (the head packet changed with this
+   update: an append to an empty VOQ, or the pop of the head packet's EOP
+   cell with another packet behind it). The summary flops
+   ``ing_voq_nonempty`` and ``ing_voq_sched`` (head packet is scheduled)
+   hold one bit per VOQ.
 
-Eligibility and sequence numbers
-   rsf_crd owns the source-side credit state. It tells rsf_spr which VOQs may
-   start their head packet (the whole packet must be covered by credit) and
-   gives the next sequence number of every flow. rsf_spr sprays one credit
-   packet at a time, guaranteed-credit before best-effort, and reports every
-   popped cell back so that rsf_crd advances ``next_seq``.
+Pop (rsf_spr to rsf_ing)
+   Unchanged. rsf_spr pops a VOQ in the cycle a plane slot starts and gets
+   the cell back ``RSF_POP_LAT`` cycles later with SOP, EOP, size and the
+   uncorrectable flag. Two pops of one VOQ are at least four cycles apart.
 
-Control cells
-   rsf_crd builds the payload of a control cell for one peer (requests of
-   this endpoint as a source and grants as a destination, for all four
-   classes) and holds it until rsf_spr takes it. rsf_spr adds the header,
-   the per-peer control sequence number and the CRC-16. On receive, rsf_spr
-   checks the CRC-16 and passes the payload with its source and sequence
-   number to rsf_crd, which discards stale ones.
+Packet start (rsf_spr to rsf_crd)
+   rsf_spr starts a credit packet only on a go from the source pipeline of
+   rsf_crd. It raises ``spr_go_valid`` for one cycle with ``spr_go_voq``, and
+   exactly ``RSF_GO_LAT`` cycles later rsf_crd answers with
+   ``crd_go_done`` and ``crd_go_ok``, ``crd_go_seq`` (sequence number of the
+   first cell) and ``crd_go_len`` (cells in the packet). A go is given only
+   when the flow is synced, its head packet is fresh (``head_new`` seen since
+   the last go), and ``limit - next_seq`` covers ``crd_go_len``. In the same
+   pass ``next_seq`` advances by the length, so the whole packet is charged
+   before its first cell leaves. rsf_spr has one request outstanding at a
+   time and numbers the cells ``crd_go_seq`` upward. A cell with an
+   uncorrectable error is not sent but still uses its number. The hint
+   ``crd_voq_elig`` holds one bit per VOQ.
 
-Window state
-   rsf_crd owns ``limit`` and the synced flag of every window and forwards
-   the source's last reported ``next_seq``. rsf_rob owns ``expected`` and
-   ``freed`` and returns ``freed``, which rsf_crd needs for the reserved
-   space. When rsf_crd applies a sync it tells rsf_rob, which flushes the
-   window and restarts it at the new sequence number.
+Control cells (rsf_crd and rsf_spr)
+   rsf_crd builds the payload for one peer and holds it until rsf_spr takes
+   it (``crd_ctl_valid``, ``crd_ctl_peer``, ``crd_ctl_plane_mask``,
+   ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr writes its receive mask
+   and transmit mask into the endpoint lane, adds the header, the per-peer
+   control sequence number and the CRC-16. On receive, rsf_spr checks the
+   CRC-16 and passes the payload with source, plane, stamp and control
+   sequence number to rsf_crd (``spr_ctl_rx_*``), which discards stale ones.
+   A change of the receive or transmit mask queues a control cell to every
+   enabled peer.
 
-Received cells
-   rsf_spr hands data cells to rsf_rob over a valid/ready handshake after the
-   header CRC, destination and source checks. Each receive buffer entry is
-   returned to the plane as a link credit when its cell leaves.
+Peer masks (rsf_crd to rsf_spr and rsf_rob)
+   For every accepted control cell rsf_crd sends ``crd_peer_upd_valid``,
+   ``crd_peer_upd_peer``, ``crd_peer_upd_rx_mask`` and
+   ``crd_peer_upd_tx_mask``. rsf_spr sends data to a peer only on planes in
+   its receive mask. rsf_rob uses the transmit mask in the loss rule. The
+   summary ``crd_peer_lost`` holds one bit per peer.
 
-Release and reassembly
-   rsf_rob releases cells in order to rsf_rsm as descriptors (window, memory
-   address, SOP, EOP, size, gap marker). rsf_rsm builds packets from them,
-   reads complete packets out of the resequencing memory and frees every
-   cell it has delivered or dropped, which advances ``freed``.
+Window updates (rsf_crd to rsf_rob)
+   Whenever the destination pipeline of rsf_crd writes a window whose
+   ``limit``, reported ``next_seq`` or synced flag changed, it sends
+   ``crd_win_upd_valid``, ``crd_win_upd_win``, ``crd_win_upd_limit``,
+   ``crd_win_upd_src_next`` and ``crd_win_upd_synced``, at most one per
+   cycle and without backpressure. rsf_rob keeps its own copy of these
+   fields. A copy that lags is safe, because a source can only use a new
+   limit after the grant has crossed the fabric.
+
+Sync (rsf_crd and rsf_rob)
+   rsf_crd sends ``crd_sync_valid`` with ``crd_sync_win``, ``crd_sync_seq``
+   and ``crd_sync_epoch``. rsf_rob drops what the window holds in its
+   reorder state, restarts it at ``expected = freed = crd_sync_seq`` under
+   the new epoch, adds the cells of the window still in its memory (complete
+   packets in the output queue included) to its draining count, and answers
+   with ``rob_sync_ack_valid`` and ``rob_sync_ack_win``. Until the answer,
+   rsf_crd keeps the old reservation of the window charged. At most one sync
+   is outstanding.
+
+Freed space (rsf_rob to rsf_crd)
+   When a window's ``freed`` advances, rsf_rob sends ``rob_free_valid``,
+   ``rob_free_win``, ``rob_free_seq`` (the new ``freed``) and
+   ``rob_free_epoch``. rsf_crd applies it only if the epoch is the window's
+   current one, so a free from before a sync never moves the new ``freed``.
+   ``rob_drain_cells`` is the number of cells held from earlier epochs, and
+   rsf_crd charges it to the credit space along with every window's
+   ``limit - freed``.
+
+Received cells (rsf_spr to rsf_rob)
+   Data cells go to rsf_rob over ``spr_rx_valid`` and ``rob_rx_ready`` with
+   plane, header and payload, in the order each plane delivered them. For
+   every control cell passed to rsf_crd, rsf_spr also sends
+   ``spr_stamp_valid``, ``spr_stamp_src``, ``spr_stamp_plane`` and
+   ``spr_stamp_ts`` to rsf_rob, in its plane's order with the data cells.
+   rsf_rob keeps, for each (source, plane), the newest stamp it has taken in,
+   updated at the pipeline stage that makes a cell present, so a gap is
+   never decided while the cell that fills it is still in flight inside the
+   block. ``spr_plane_up`` gives the receive state of each plane.
+
+Release and reassembly (rsf_rob to rsf_rsm)
+   rsf_rob releases credit cells in order as descriptors (window, memory
+   address, SOP, EOP, size, gap marker, flush marker and the window's
+   epoch). rsf_rsm builds packets from them, reads complete packets from
+   the resequencing memory and frees every cell it has delivered or dropped
+   with ``rsm_free_valid``, ``rsm_free_addr``, ``rsm_free_win`` and
+   ``rsm_free_epoch``.
+
+Scheduled release (rsf_rob to rsf_rsm)
+   rsf_rob reads a due scheduled cell from its memory itself and presents it
+   to rsf_rsm with ``rob_sched_valid`` exactly ``RSF_SCHED_LEAD`` cycles
+   before the cycle in which its first beat must be on ``m_axis``, with
+   source, class, sequence number, SOP, EOP, size, the uncorrectable flag
+   and the 512 payload bits. There is no ``ready``: rsf_rsm takes it or
+   drops it and counts the drop. The cell has already left the memory and
+   its partition space is returned by rsf_rob.
 
 Timing grid
    rsf_cal gives every unit the timebase, the phase within the 18-cycle slot
    and the slot number. Plane ``p`` starts its slots at phase ``4p``, so the
    four transmitters never start in the same cycle. The calendar entry of
-   each plane's next slot is read one slot ahead.
+   each plane's next slot is read one slot ahead (``cal_entry``).
 
 Configuration and safety
    rsf_csr drives the configuration. The plane mask, endpoint count, class
-   modes and D are the active copies of shadow registers, which change only at
-   a superframe boundary after software commits them. Every unit reports its
-   checker flags as one vector per checker class to rsf_sm, which keeps a
-   sticky status per unit and class and raises ``fault``. With fail-silent
+   modes and D are the active copies of shadow registers, which change only
+   at a superframe boundary after software commits them. Every unit reports
+   its checker flags as one vector per checker class to rsf_sm, which keeps
+   a sticky status per unit and class and raises ``fault``. With fail-silent
    set, rsf_sm forces the plane transmitters and both host ports inactive.
 
 Safety mechanisms

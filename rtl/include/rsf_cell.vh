@@ -56,6 +56,8 @@ localparam integer RSF_CTL_EP_LANE_LO = 256;
 localparam integer RSF_CTL_RESTART = 256 + 63;
 localparam integer RSF_CTL_RXMASK_HI = 256 + 62;
 localparam integer RSF_CTL_RXMASK_LO = 256 + 59;
+localparam integer RSF_CTL_TXMASK_HI = 256 + 58;
+localparam integer RSF_CTL_TXMASK_LO = 256 + 55;
 
 // Keepalive payload
 localparam integer RSF_KA_PLANE_HI = 1;

@@ -72,6 +72,10 @@ localparam integer RSF_D_MAX = 4096;
 
 // Unit handshake latencies
 localparam integer RSF_POP_LAT = 3;
+localparam integer RSF_GO_LAT = 4;
+localparam integer RSF_SCHED_LEAD = 2;
+localparam integer RSF_STAMP_LAT = 1;
+localparam integer RSF_HELD_W = 10;
 
 // CSR widths
 localparam integer RSF_TMO_W = 16;
