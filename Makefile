@@ -36,9 +36,12 @@ test:
 
 # structural checks on the elaborated design
 
+# Any multiple-driver warning fails the target, even where a later pass has
+# removed the driver.
 elab:
 	mkdir -p $(BUILD)/elab
-	timeout 1800 yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	timeout 1800 yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	! grep -i -B1 -A2 'multiple conflicting drivers' $(BUILD)/elab/yosys.log
 
 # protocol models, outside CI
 
