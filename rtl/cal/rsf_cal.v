@@ -555,6 +555,7 @@ module rsf_cal (
       .ADDR_W(RSF_CAL_AW)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -531,6 +531,7 @@ module rsf_ing (
       .ADDR_W(RSF_CBUF_AW)
   ) u_link_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (pop | alloc_issue),
       .a_we   (1'b0),
       .a_addr (pop ? pop_head : alloc_addr),
@@ -561,6 +562,7 @@ module rsf_ing (
       .ADDR_W(RSF_CBUF_AW)
   ) u_cbuf (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (pop | ws_store),
       .we   (!pop),
       .addr (pop ? pop_head : spare0_q),

@@ -9,6 +9,7 @@ module rsf_ram_2p #(
     parameter integer ADDR_W = 11
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              a_en,
     input  wire              a_we,
     input  wire [ADDR_W-1:0] a_addr,
@@ -69,12 +70,17 @@ module rsf_ram_2p #(
   genvar bank;
   generate
     if (DEPTH == 2048 && WIDTH == 32) begin : g_2048x32
-      always @(posedge clk) begin
-        if (a_read_en) begin
-          a_bank_q <= a_addr[BANK_ADDR_W];
-        end
-        if (b_read_en) begin
-          b_bank_q <= b_addr[BANK_ADDR_W];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          a_bank_q <= 1'b0;
+          b_bank_q <= 1'b0;
+        end else begin
+          if (a_read_en) begin
+            a_bank_q <= a_addr[BANK_ADDR_W];
+          end
+          if (b_read_en) begin
+            b_bank_q <= b_addr[BANK_ADDR_W];
+          end
         end
       end
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank

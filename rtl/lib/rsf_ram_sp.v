@@ -9,6 +9,7 @@ module rsf_ram_sp #(
     parameter integer ADDR_W = 9
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
@@ -177,8 +178,10 @@ module rsf_ram_sp #(
       end else begin : g_bank_out
         reg [ADDR_W-MACRO_ADDR_W-1:0] bank_q;
 
-        always @(posedge clk) begin
-          if (read_en) begin
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_q <= {(ADDR_W - MACRO_ADDR_W) {1'b0}};
+          end else if (read_en) begin
             bank_q <= addr[ADDR_W-1:MACRO_ADDR_W];
           end
         end

@@ -398,6 +398,7 @@ module rsf_rob (
       .ADDR_W(RSF_ROB_AW)
   ) u_cell_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (s1_write_go | rd_take),
       .we   (s1_write_go),
       .addr (s1_write_go ? alloc_addr : rsm_rd_addr),
@@ -458,6 +459,7 @@ module rsf_rob (
       .ADDR_W(RSF_ROB_AW)
   ) u_meta_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (s1_write_go | r1_valid_q),
       .we   (s1_write_go),
       .addr (s1_write_go ? alloc_addr : order_rdata[RSF_ROB_AW-1:0]),
@@ -490,6 +492,7 @@ module rsf_rob (
       .ADDR_W(RSF_REORDER_AW)
   ) u_order_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (order_en),
       .we   (s1_write_go),
       .addr (order_addr),

@@ -374,6 +374,7 @@ module rsf_rsm (
       .ADDR_W(RSF_ROB_AW)
   ) u_link_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (link_en),
       .we   (link_we),
       .addr (link_addr),

@@ -34,6 +34,7 @@ module tb_lib_ram_2p;
       .ADDR_W(5)
   ) dut (
       .clk    (clk),
+      .rst_n  (1'b1),
       .a_en   (a_en),
       .a_we   (a_we),
       .a_addr (a_addr),

@@ -35,6 +35,7 @@ module tb_lib_ram_sp;
       .ADDR_W(6)
   ) dut (
       .clk  (clk),
+      .rst_n(1'b1),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -48,6 +49,7 @@ module tb_lib_ram_sp;
       .ADDR_W(13)
   ) dut_big (
       .clk  (clk),
+      .rst_n(1'b1),
       .en   (big_en),
       .we   (big_we),
       .addr (big_addr),
