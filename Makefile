@@ -66,12 +66,18 @@ mutants:
 mutants-ci:
 	scripts/mutants.sh --ci
 
-# synthesis and timing at the slow corner, outside CI
+# synthesis, fanout repair and timing at the slow corner, outside CI
+
+RSF_TOP ?= rsf_top
+export RSF_TOP
 
 synth:
-	mkdir -p $(BUILD)/synth
-	yosys -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
-	sta -no_splash -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
+	mkdir -p build/synth
+	yosys -q -l build/synth/yosys.log -c syn/synth.tcl
+	openroad -no_splash -exit syn/timing.tcl > build/synth/openroad.log 2>&1 \
+	  || { tail -30 build/synth/openroad.log; exit 1; }
+	head -2 build/synth/$(RSF_TOP)_timing.rpt
+	cat build/synth/$(RSF_TOP)_units.rpt
 
 # stuck-at coverage of the checked primitives, outside CI
 
