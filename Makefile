@@ -8,7 +8,7 @@ PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
 MODELS := $(wildcard dv/model/*.m)
 BUILD := build
 
-.PHONY: all ci lint lint-top lint-lib test elab model mutants mutants-ci synth pnr clean
+.PHONY: all ci lint lint-top lint-lib test elab model mutants mutants-ci synth gls pnr clean
 
 all: ci
 
@@ -70,14 +70,38 @@ mutants-ci:
 
 RSF_TOP ?= rsf_top
 export RSF_TOP
+NETLIST := build/synth/$(RSF_TOP).v
 
-synth:
+$(NETLIST): $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh) syn/synth.tcl syn/macros.tcl
 	mkdir -p build/synth
 	yosys -q -l build/synth/yosys.log -c syn/synth.tcl
+
+synth: $(NETLIST)
 	openroad -no_splash -exit syn/timing.tcl > build/synth/openroad.log 2>&1 \
 	  || { tail -30 build/synth/openroad.log; exit 1; }
 	head -2 build/synth/$(RSF_TOP)_timing.rpt
 	cat build/synth/$(RSF_TOP)_units.rpt
+
+# gate-level reset run in Icarus on the same netlist, outside CI
+
+SG13_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+RSF_MACROS := $(shell sed -n 's/^ *\(RM_IHPSG13_[A-Za-z0-9_]*\)$$/\1/p' syn/macros.tcl)
+GLS_MODELS = $(SG13_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+             $(SG13_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+             $(SG13_REF)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+             $(SG13_REF)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+             $(foreach macro,$(RSF_MACROS),$(SG13_REF)/sg13g2_sram/verilog/$(macro).v)
+
+# Icarus reports every specify path of the cell models it skips, so those
+# lines are dropped from the build log.
+gls: $(NETLIST)
+	mkdir -p $(BUILD)/gls
+	iverilog -g2005 -gno-specify -Irtl/include -s tb_gls_$(RSF_TOP) -o $(BUILD)/gls/$(RSF_TOP).vvp \
+	  dv/gls/tb_gls_$(RSF_TOP).v build/synth/$(RSF_TOP)_gls.v $(GLS_MODELS) 2>&1 \
+	  | grep -v 'sorry: ifnone with an edge-sensitive path' ; test $${PIPESTATUS[0]} -eq 0
+	vvp -n $(BUILD)/gls/$(RSF_TOP).vvp > $(BUILD)/gls/$(RSF_TOP).log 2>&1; \
+	  grep -E '^(ERROR|TEST)' $(BUILD)/gls/$(RSF_TOP).log | tail -20; \
+	  grep -q '^TEST PASSED$$' $(BUILD)/gls/$(RSF_TOP).log
 
 # stuck-at coverage of the checked primitives, outside CI
 

@@ -33,6 +33,9 @@ opt_clean -purge
 yosys rename -wire -suffix _reg t:sg13g2_*df*
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 setundef -zero
+
+# The gate-level simulation keeps the bus ports, the layout flow wants bits.
+write_verilog -noattr -noexpr -nohex -nodec build/synth/${top}_gls.v
 splitnets -ports
 opt_clean -purge
 check
