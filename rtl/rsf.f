@@ -16,6 +16,7 @@ rtl/spr/rsf_spr_tx.v
 // crd
 rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_dst.v
+rtl/crd/rsf_crd_grant.v
 rtl/crd/rsf_crd_msg.v
 rtl/crd/rsf_crd_sched.v
 rtl/crd/rsf_crd_src.v

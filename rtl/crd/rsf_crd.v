@@ -1,10 +1,10 @@
 // Credit protocol for both roles.
-// The source side keeps per-flow sequence numbers and credit and tells spr
-// which VOQs may start a packet. The destination side keeps the per-window
-// limits, applies syncs towards rob and runs the grant scheduler, and the
-// message block carries both directions in one control cell per peer. A small
-// state machine holds the endpoint quiet after enable while it announces its
-// restart.
+// The source pipeline keeps one word per flow in a table and answers packet
+// go requests from spr. The destination pipeline keeps one word per window,
+// applies frees and syncs with rob and runs the grant visits that the
+// scheduler picks from its active lists. The message block carries both
+// directions in one control cell per peer, and a small state machine holds
+// the endpoint quiet after enable while it announces its restart.
 module rsf_crd (
     clk,
     rst_n,
@@ -18,30 +18,54 @@ module rsf_crd (
     csr_quantum,
     csr_drain_rate,
     csr_sched_part,
-    ing_voq_cells,
-    ing_voq_head_len,
-    spr_sent_valid,
-    spr_sent_voq,
+    ing_voq_upd_valid,
+    ing_voq_upd_voq,
+    ing_voq_upd_cells,
+    ing_voq_upd_head_len,
+    ing_voq_upd_head_sched,
+    ing_voq_upd_head_new,
+    ing_voq_nonempty,
+    ing_voq_sched,
+    spr_go_valid,
+    spr_go_voq,
+    crd_go_done,
+    crd_go_ok,
+    crd_go_seq,
+    crd_go_len,
+    crd_voq_elig,
     spr_ctl_ready,
     spr_ctl_rx_valid,
     spr_ctl_rx_src,
     spr_ctl_rx_seq,
     spr_ctl_rx_payload,
+    spr_plane_rx_mask,
     spr_plane_active,
-    rob_win_freed,
-    crd_voq_elig,
-    crd_voq_next_seq,
     crd_quiet,
     crd_ctl_valid,
     crd_ctl_peer,
     crd_ctl_plane_mask,
     crd_ctl_payload,
-    crd_win_limit,
-    crd_win_synced,
-    crd_win_src_next,
-    crd_win_sync_valid,
-    crd_win_sync_win,
-    crd_win_sync_seq,
+    crd_peer_upd_valid,
+    crd_peer_upd_peer,
+    crd_peer_upd_rx_mask,
+    crd_peer_upd_tx_mask,
+    crd_peer_lost,
+    crd_win_upd_valid,
+    crd_win_upd_win,
+    crd_win_upd_limit,
+    crd_win_upd_src_next,
+    crd_win_upd_synced,
+    crd_sync_valid,
+    crd_sync_win,
+    crd_sync_seq,
+    crd_sync_epoch,
+    rob_sync_ack_valid,
+    rob_sync_ack_win,
+    rob_free_valid,
+    rob_free_win,
+    rob_free_seq,
+    rob_free_epoch,
+    rob_drain_cells,
     crd_drop_evt,
     crd_resync_evt,
     crd_peer_restart_evt,
@@ -59,8 +83,9 @@ module rsf_crd (
   `include "rsf_fsm_codes.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer DeficitW = 10;
-  localparam integer ReserveW = 10;
+  localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
+  localparam integer ReqW = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+  localparam integer GrantW = 7;
 
   input wire clk;
   input wire rst_n;
@@ -74,30 +99,54 @@ module rsf_crd (
   input wire [RSF_NUM_CLASSES*RSF_QUANTUM_W-1:0] csr_quantum;
   input wire [RSF_TMO_W-1:0] csr_drain_rate;
   input wire [RSF_PART_W-1:0] csr_sched_part;
-  input wire [RSF_NUM_VOQ*RSF_VOQ_CNT_W-1:0] ing_voq_cells;
-  input wire [RSF_NUM_VOQ*RSF_SIZE_W-1:0] ing_voq_head_len;
-  input wire spr_sent_valid;
-  input wire [RSF_VOQ_W-1:0] spr_sent_voq;
+  input wire ing_voq_upd_valid;
+  input wire [RSF_VOQ_W-1:0] ing_voq_upd_voq;
+  input wire [RSF_VOQ_CNT_W-1:0] ing_voq_upd_cells;
+  input wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
+  input wire ing_voq_upd_head_sched;
+  input wire ing_voq_upd_head_new;
+  input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
+  input wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
+  input wire spr_go_valid;
+  input wire [RSF_VOQ_W-1:0] spr_go_voq;
+  output wire crd_go_done;
+  output wire crd_go_ok;
+  output wire [RSF_SEQ_W-1:0] crd_go_seq;
+  output wire [RSF_SIZE_W-1:0] crd_go_len;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
   input wire spr_ctl_ready;
   input wire spr_ctl_rx_valid;
   input wire [RSF_EP_W-1:0] spr_ctl_rx_src;
   input wire [RSF_SEQ_W-1:0] spr_ctl_rx_seq;
   input wire [RSF_CTL_BODY_W-1:0] spr_ctl_rx_payload;
+  input wire [RSF_NUM_PLANES-1:0] spr_plane_rx_mask;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_active;
-  input wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] rob_win_freed;
-  output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
-  output wire [RSF_NUM_VOQ*RSF_SEQ_W-1:0] crd_voq_next_seq;
   output wire crd_quiet;
   output wire crd_ctl_valid;
   output wire [RSF_EP_W-1:0] crd_ctl_peer;
   output wire [RSF_NUM_PLANES-1:0] crd_ctl_plane_mask;
   output wire [RSF_CTL_BODY_W-1:0] crd_ctl_payload;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] crd_win_limit;
-  output wire [RSF_NUM_WIN-1:0] crd_win_synced;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] crd_win_src_next;
-  output wire crd_win_sync_valid;
-  output wire [RSF_WIN_W-1:0] crd_win_sync_win;
-  output wire [RSF_SEQ_W-1:0] crd_win_sync_seq;
+  output wire crd_peer_upd_valid;
+  output wire [RSF_EP_W-1:0] crd_peer_upd_peer;
+  output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_rx_mask;
+  output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_tx_mask;
+  output wire [RSF_NUM_EP-1:0] crd_peer_lost;
+  output wire crd_win_upd_valid;
+  output wire [RSF_WIN_W-1:0] crd_win_upd_win;
+  output wire [RSF_SEQ_W-1:0] crd_win_upd_limit;
+  output wire [RSF_SEQ_W-1:0] crd_win_upd_src_next;
+  output wire crd_win_upd_synced;
+  output wire crd_sync_valid;
+  output wire [RSF_WIN_W-1:0] crd_sync_win;
+  output wire [RSF_SEQ_W-1:0] crd_sync_seq;
+  output wire [RSF_EPOCH_W-1:0] crd_sync_epoch;
+  input wire rob_sync_ack_valid;
+  input wire [RSF_WIN_W-1:0] rob_sync_ack_win;
+  input wire rob_free_valid;
+  input wire [RSF_WIN_W-1:0] rob_free_win;
+  input wire [RSF_SEQ_W-1:0] rob_free_seq;
+  input wire [RSF_EPOCH_W-1:0] rob_free_epoch;
+  input wire [RSF_HELD_W-1:0] rob_drain_cells;
   output wire [RSF_CRD_NDROP-1:0] crd_drop_evt;
   output wire crd_resync_evt;
   output wire crd_peer_restart_evt;
@@ -106,87 +155,81 @@ module rsf_crd (
   input wire sm_latent;
   input wire sm_tv_req;
 
-
   localparam [RSF_FSM_W-1:0] StDisabled = RSF_FSM_S1;
   localparam [RSF_FSM_W-1:0] StQuiet = RSF_FSM_S2;
   localparam [RSF_FSM_W-1:0] StRun = RSF_FSM_S3;
 
   // Endpoint state
-  wire [                  RSF_FSM_W-1:0] state_q;
-  reg  [                  RSF_FSM_W-1:0] state_d;
-  wire                                   state_err;
-  wire [                  RSF_TMO_W-1:0] quiet_q;
-  reg  [                  RSF_TMO_W-1:0] quiet_d;
-  wire                                   quiet_err;
-  wire                                   run;
-  wire                                   quiet;
-  wire                                   clear;
-  reg                                    state_bad;
+  wire [           RSF_FSM_W-1:0] state_q;
+  reg  [           RSF_FSM_W-1:0] state_d;
+  wire                            state_err;
+  wire [           RSF_TMO_W-1:0] quiet_q;
+  reg  [           RSF_TMO_W-1:0] quiet_d;
+  wire                            quiet_err;
+  wire                            run;
+  wire                            quiet;
+  wire                            clear;
+  reg                             state_bad;
 
-  // Source side
-  wire [                RSF_NUM_VOQ-1:0] elig_q;
-  wire [                RSF_NUM_VOQ-1:0] src_req_valid;
-  wire [                RSF_NUM_VOQ-1:0] src_req_sync;
-  wire [    RSF_NUM_VOQ*RSF_EPOCH_W-1:0] src_req_epoch;
-  wire [      RSF_NUM_VOQ*RSF_SEQ_W-1:0] src_req_end;
-  wire [                RSF_NUM_VOQ-1:0] src_trigger;
-  wire                                   src_parity_err;
-  wire                                   src_tvec_err;
-
-  // Destination side
-  wire [      RSF_NUM_WIN*RSF_SEQ_W-1:0] win_qend;
-  wire [      RSF_NUM_WIN*RSF_SEQ_W-1:0] win_end;
-  wire [      RSF_NUM_WIN*RSF_SEQ_W-1:0] win_freed;
-  wire [      RSF_NUM_WIN*RSF_SEQ_W-1:0] win_sent_limit;
-  wire [       RSF_NUM_WIN*DeficitW-1:0] win_deficit;
-  wire [    RSF_NUM_WIN*RSF_EPOCH_W-1:0] win_epoch;
-  wire [                RSF_NUM_WIN-1:0] win_resync;
-  wire [                RSF_NUM_WIN-1:0] win_ready;
-  wire [                RSF_NUM_WIN-1:0] win_active;
-  wire [                   ReserveW-1:0] reserved;
-  wire [                 RSF_NUM_EP-1:0] dst_trigger;
-  wire                                   sync_valid;
-  wire                                   dst_parity_err;
-  wire                                   dst_tvec_err;
+  // Message block to the pipelines
+  wire [            RSF_EP_W-1:0] lane_peer;
+  wire                            src_lane_valid;
+  wire [RSF_NUM_CLASSES*GntW-1:0] src_lane_bits;
+  wire                            src_lane_done;
+  wire                            dst_lane_valid;
+  wire [RSF_NUM_CLASSES*ReqW-1:0] dst_lane_bits;
+  wire                            dst_lane_done;
+  wire [          RSF_NUM_EP-1:0] unsync_mask;
+  wire                            src_trigger_valid;
+  wire [            RSF_EP_W-1:0] src_trigger_peer;
+  wire                            dst_trigger_valid;
+  wire [            RSF_EP_W-1:0] dst_trigger_peer;
+  wire                            tx_rd_en;
+  wire [           RSF_VOQ_W-1:0] tx_rd_addr;
+  wire [                ReqW-1:0] src_tx_data;
+  wire [                GntW-1:0] dst_tx_data;
 
   // Scheduler
-  wire                                   sch_we;
-  wire [                  RSF_WIN_W-1:0] sch_win;
-  wire [                  RSF_SEQ_W-1:0] sch_limit;
-  wire [                  RSF_SEQ_W-1:0] sch_freed;
-  wire [                   DeficitW-1:0] sch_deficit;
-  wire                                   sch_hint;
-  wire                                   sch_wait;
-  wire [                   ReserveW-1:0] sch_add;
-  wire [                   ReserveW-1:0] sch_release;
-  wire [                 RSF_NUM_EP-1:0] sch_trigger;
-  wire [                RSF_NUM_WIN-1:0] reclaim_mask;
-  wire                                   sch_parity_err;
-  wire                                   sch_tvec_err;
+  wire                            pick_valid;
+  wire [           RSF_WIN_W-1:0] pick_win;
+  wire                            pick_take;
+  wire                            push_valid;
+  wire [           RSF_WIN_W-1:0] push_win;
+  wire                            visit_done;
+  wire                            visit_gc;
+  wire                            visit_blocked;
+  wire [              GrantW-1:0] grant_cells;
+  wire                            completion;
+  wire                            starve_see;
+  wire [              GrantW-1:0] tokens;
+  wire                            reclaim_fire;
+  wire                            reclaim_all;
 
-  // Messages
-  wire                                   ctl_valid;
-  wire                                   rx_valid;
-  wire [                   RSF_EP_W-1:0] rx_peer;
-  wire [            RSF_NUM_CLASSES-1:0] rx_req_valid;
-  wire [            RSF_NUM_CLASSES-1:0] rx_req_sync;
-  wire [RSF_NUM_CLASSES*RSF_EPOCH_W-1:0] rx_req_epoch;
-  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] rx_req_backlog;
-  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] rx_req_next;
-  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] rx_req_end;
-  wire [            RSF_NUM_CLASSES-1:0] rx_gnt_valid;
-  wire [            RSF_NUM_CLASSES-1:0] rx_gnt_resync;
-  wire [RSF_NUM_CLASSES*RSF_EPOCH_W-1:0] rx_gnt_epoch;
-  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] rx_gnt_limit;
-  wire                                   restart_valid;
-  wire [                   RSF_EP_W-1:0] restart_peer;
-  wire                                   sent_valid;
-  wire [                   RSF_EP_W-1:0] sent_peer;
-  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] sent_limit;
-  wire [            RSF_NUM_CLASSES-1:0] sent_resync;
-  wire                                   stale_evt;
-  wire                                   msg_parity_err;
-  wire                                   msg_tvec_err;
+  // Checkers and bound-checker taps
+  wire                            src_parity_err;
+  wire                            src_tvec_err;
+  wire                            src_ecc1_err;
+  wire                            src_ecc2_err;
+  wire                            dst_parity_err;
+  wire                            dst_tvec_err;
+  wire                            dst_ecc1_err;
+  wire                            dst_ecc2_err;
+  wire                            sched_parity_err;
+  wire                            msg_parity_err;
+  wire                            msg_tvec_err;
+  wire                            msg_fsm_err;
+  wire                            stale_evt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            ing_overflow;
+  wire                            rx_overflow;
+  wire                            list_overflow;
+  wire [           RSF_WIN_W-1:0] unused_ack_win;
+  wire [         RSF_NUM_VOQ-1:0] unused_voq_sched;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // rob answers the single outstanding sync, so the window it names is known.
+  assign unused_ack_win   = rob_sync_ack_win;
+  assign unused_voq_sched = ing_voq_sched;
 
   // endpoint state machine
   always @* begin
@@ -245,213 +288,198 @@ module rsf_crd (
       .err  (quiet_err)
   );
 
-  assign run   = (state_q == StRun);
+  assign run = (state_q == StRun);
   assign quiet = (state_q == StQuiet);
   assign clear = (state_q == StDisabled);
+  assign crd_quiet = !run;
 
   rsf_crd_src u_src (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lat             (sm_latent),
-      .tv_req          (sm_tv_req),
-      .run             (run),
-      .clear           (clear),
-      .csr_class_mode  (csr_class_mode),
-      .ing_voq_cells   (ing_voq_cells),
-      .ing_voq_head_len(ing_voq_head_len),
-      .spr_sent_valid  (spr_sent_valid),
-      .spr_sent_voq    (spr_sent_voq),
-      .gnt_valid       (rx_valid),
-      .gnt_peer        (rx_peer),
-      .gnt_lane_valid  (rx_gnt_valid),
-      .gnt_lane_resync (rx_gnt_resync),
-      .gnt_lane_epoch  (rx_gnt_epoch),
-      .gnt_lane_limit  (rx_gnt_limit),
-      .restart_valid   (restart_valid),
-      .restart_peer    (restart_peer),
-      .crd_voq_elig    (elig_q),
-      .crd_voq_next_seq(crd_voq_next_seq),
-      .src_req_valid   (src_req_valid),
-      .src_req_sync    (src_req_sync),
-      .src_req_epoch   (src_req_epoch),
-      .src_req_end     (src_req_end),
-      .src_trigger     (src_trigger),
-      .src_parity_err  (src_parity_err),
-      .src_tvec_err    (src_tvec_err)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lat                   (sm_latent),
+      .tv_req                (sm_tv_req),
+      .run                   (run),
+      .clear                 (clear),
+      .csr_class_mode        (csr_class_mode),
+      .ing_voq_upd_valid     (ing_voq_upd_valid),
+      .ing_voq_upd_voq       (ing_voq_upd_voq),
+      .ing_voq_upd_cells     (ing_voq_upd_cells),
+      .ing_voq_upd_head_len  (ing_voq_upd_head_len),
+      .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
+      .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+      .ing_voq_nonempty      (ing_voq_nonempty),
+      .spr_go_valid          (spr_go_valid),
+      .spr_go_voq            (spr_go_voq),
+      .crd_go_done           (crd_go_done),
+      .crd_go_ok             (crd_go_ok),
+      .crd_go_seq            (crd_go_seq),
+      .crd_go_len            (crd_go_len),
+      .crd_voq_elig          (crd_voq_elig),
+      .lane_valid            (src_lane_valid),
+      .lane_peer             (lane_peer),
+      .lane_bits             (src_lane_bits),
+      .lane_done             (src_lane_done),
+      .unsync_mask           (unsync_mask),
+      .tx_rd_en              (tx_rd_en),
+      .tx_rd_addr            (tx_rd_addr),
+      .tx_rd_data            (src_tx_data),
+      .trigger_valid         (src_trigger_valid),
+      .trigger_peer          (src_trigger_peer),
+      .ing_overflow          (ing_overflow),
+      .parity_err            (src_parity_err),
+      .tvec_err              (src_tvec_err),
+      .ecc1_err              (src_ecc1_err),
+      .ecc2_err              (src_ecc2_err)
   );
 
   rsf_crd_dst u_dst (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lat               (sm_latent),
-      .tv_req            (sm_tv_req),
-      .run               (run),
-      .clear             (clear),
-      .req_valid         (rx_valid),
-      .req_peer          (rx_peer),
-      .req_lane_valid    (rx_req_valid),
-      .req_lane_sync     (rx_req_sync),
-      .req_lane_epoch    (rx_req_epoch),
-      .req_lane_backlog  (rx_req_backlog),
-      .req_lane_next     (rx_req_next),
-      .req_lane_end      (rx_req_end),
-      .restart_valid     (restart_valid),
-      .restart_peer      (restart_peer),
-      .sent_valid        (sent_valid),
-      .sent_peer         (sent_peer),
-      .sent_limit        (sent_limit),
-      .sent_resync       (sent_resync),
-      .sch_we            (sch_we),
-      .sch_win           (sch_win),
-      .sch_limit         (sch_limit),
-      .sch_freed         (sch_freed),
-      .sch_deficit       (sch_deficit),
-      .sch_hint          (sch_hint),
-      .sch_wait          (sch_wait),
-      .sch_add           (sch_add),
-      .sch_release       (sch_release),
-      .reclaim_mask      (reclaim_mask),
-      .rob_win_freed     (rob_win_freed),
-      .crd_win_limit     (crd_win_limit),
-      .crd_win_synced    (crd_win_synced),
-      .crd_win_src_next  (crd_win_src_next),
-      .crd_win_sync_valid(sync_valid),
-      .crd_win_sync_win  (crd_win_sync_win),
-      .crd_win_sync_seq  (crd_win_sync_seq),
-      .win_qend          (win_qend),
-      .win_end           (win_end),
-      .win_freed         (win_freed),
-      .win_sent_limit    (win_sent_limit),
-      .win_deficit       (win_deficit),
-      .win_epoch         (win_epoch),
-      .win_resync        (win_resync),
-      .win_ready         (win_ready),
-      .win_active        (win_active),
-      .reserved          (reserved),
-      .dst_trigger       (dst_trigger),
-      .dst_parity_err    (dst_parity_err),
-      .dst_tvec_err      (dst_tvec_err)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lat                 (sm_latent),
+      .tv_req              (sm_tv_req),
+      .run                 (run),
+      .clear               (clear),
+      .csr_class_mode      (csr_class_mode),
+      .csr_quantum         (csr_quantum),
+      .csr_sched_part      (csr_sched_part),
+      .rob_free_valid      (rob_free_valid),
+      .rob_free_win        (rob_free_win),
+      .rob_free_seq        (rob_free_seq),
+      .rob_free_epoch      (rob_free_epoch),
+      .rob_drain_cells     (rob_drain_cells),
+      .rob_sync_ack_valid  (rob_sync_ack_valid),
+      .lane_valid          (dst_lane_valid),
+      .lane_peer           (lane_peer),
+      .lane_bits           (dst_lane_bits),
+      .lane_done           (dst_lane_done),
+      .unsync_mask         (unsync_mask),
+      .pick_valid          (pick_valid),
+      .pick_win            (pick_win),
+      .pick_take           (pick_take),
+      .push_valid          (push_valid),
+      .push_win            (push_win),
+      .visit_done          (visit_done),
+      .visit_gc            (visit_gc),
+      .visit_blocked       (visit_blocked),
+      .grant_cells         (grant_cells),
+      .completion          (completion),
+      .starve_see          (starve_see),
+      .tokens              (tokens),
+      .reclaim_fire        (reclaim_fire),
+      .reclaim_all         (reclaim_all),
+      .tx_rd_en            (tx_rd_en),
+      .tx_rd_addr          (tx_rd_addr),
+      .tx_rd_data          (dst_tx_data),
+      .trigger_valid       (dst_trigger_valid),
+      .trigger_peer        (dst_trigger_peer),
+      .crd_win_upd_valid   (crd_win_upd_valid),
+      .crd_win_upd_win     (crd_win_upd_win),
+      .crd_win_upd_limit   (crd_win_upd_limit),
+      .crd_win_upd_src_next(crd_win_upd_src_next),
+      .crd_win_upd_synced  (crd_win_upd_synced),
+      .crd_sync_valid      (crd_sync_valid),
+      .crd_sync_win        (crd_sync_win),
+      .crd_sync_seq        (crd_sync_seq),
+      .crd_sync_epoch      (crd_sync_epoch),
+      .resync_evt          (crd_resync_evt),
+      .parity_err          (dst_parity_err),
+      .tvec_err            (dst_tvec_err),
+      .ecc1_err            (dst_ecc1_err),
+      .ecc2_err            (dst_ecc2_err)
   );
 
   rsf_crd_sched u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
       .lat           (sm_latent),
-      .tv_req        (sm_tv_req),
-      .active        (!clear && !state_bad),
+      .active        (run),
+      .clear         (clear),
       .csr_class_mode(csr_class_mode),
-      .csr_quantum   (csr_quantum),
       .csr_drain_rate(csr_drain_rate),
-      .csr_sched_part(csr_sched_part),
       .csr_refresh   (csr_refresh),
-      .win_ready     (win_ready),
-      .win_active    (win_active),
-      .win_limit     (crd_win_limit),
-      .win_qend      (win_qend),
-      .win_end       (win_end),
-      .win_freed     (win_freed),
-      .win_sent_limit(win_sent_limit),
-      .win_deficit   (win_deficit),
-      .rob_win_freed (rob_win_freed),
-      .reserved      (reserved),
-      .sync_apply    (sync_valid),
-      .sync_win      (crd_win_sync_win),
-      .restart_valid (restart_valid),
-      .restart_peer  (restart_peer),
-      .sch_we        (sch_we),
-      .sch_win       (sch_win),
-      .sch_limit     (sch_limit),
-      .sch_freed     (sch_freed),
-      .sch_deficit   (sch_deficit),
-      .sch_hint      (sch_hint),
-      .sch_wait      (sch_wait),
-      .sch_add       (sch_add),
-      .sch_release   (sch_release),
-      .sch_trigger   (sch_trigger),
-      .reclaim_mask  (reclaim_mask),
-      .sch_parity_err(sch_parity_err),
-      .sch_tvec_err  (sch_tvec_err)
+      .push_valid    (push_valid),
+      .push_win      (push_win),
+      .pick_valid    (pick_valid),
+      .pick_win      (pick_win),
+      .pick_take     (pick_take),
+      .visit_done    (visit_done),
+      .visit_gc      (visit_gc),
+      .visit_blocked (visit_blocked),
+      .grant_cells   (grant_cells),
+      .completion    (completion),
+      .starve_see    (starve_see),
+      .tokens        (tokens),
+      .reclaim_fire  (reclaim_fire),
+      .reclaim_all   (reclaim_all),
+      .list_overflow (list_overflow),
+      .parity_err    (sched_parity_err)
   );
 
   rsf_crd_msg u_msg (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lat               (sm_latent),
-      .tv_req            (sm_tv_req),
-      .run               (run),
-      .quiet             (quiet),
-      .clear             (clear),
-      .sm_kill           (sm_kill),
-      .csr_ep_id         (csr_ep_id),
-      .csr_ep_count      (csr_ep_count),
-      .csr_peer_en       (csr_peer_en),
-      .csr_refresh       (csr_refresh),
-      .csr_quiet         (csr_quiet),
-      .spr_plane_active  (spr_plane_active),
-      .spr_ctl_rx_valid  (spr_ctl_rx_valid),
-      .spr_ctl_rx_src    (spr_ctl_rx_src),
-      .spr_ctl_rx_seq    (spr_ctl_rx_seq),
-      .spr_ctl_rx_payload(spr_ctl_rx_payload),
-      .spr_ctl_ready     (spr_ctl_ready),
-      .ing_voq_cells     (ing_voq_cells),
-      .src_next_seq      (crd_voq_next_seq),
-      .src_req_valid     (src_req_valid),
-      .src_req_sync      (src_req_sync),
-      .src_req_epoch     (src_req_epoch),
-      .src_req_end       (src_req_end),
-      .src_trigger       (src_trigger),
-      .win_limit         (crd_win_limit),
-      .win_synced        (crd_win_synced),
-      .win_epoch         (win_epoch),
-      .win_resync        (win_resync),
-      .dst_trigger       (dst_trigger),
-      .sch_trigger       (sch_trigger),
-      .crd_ctl_valid     (ctl_valid),
-      .crd_ctl_peer      (crd_ctl_peer),
-      .crd_ctl_plane_mask(crd_ctl_plane_mask),
-      .crd_ctl_payload   (crd_ctl_payload),
-      .rx_valid          (rx_valid),
-      .rx_peer           (rx_peer),
-      .rx_req_valid      (rx_req_valid),
-      .rx_req_sync       (rx_req_sync),
-      .rx_req_epoch      (rx_req_epoch),
-      .rx_req_backlog    (rx_req_backlog),
-      .rx_req_next       (rx_req_next),
-      .rx_req_end        (rx_req_end),
-      .rx_gnt_valid      (rx_gnt_valid),
-      .rx_gnt_resync     (rx_gnt_resync),
-      .rx_gnt_epoch      (rx_gnt_epoch),
-      .rx_gnt_limit      (rx_gnt_limit),
-      .restart_valid     (restart_valid),
-      .restart_peer      (restart_peer),
-      .sent_valid        (sent_valid),
-      .sent_peer         (sent_peer),
-      .sent_limit        (sent_limit),
-      .sent_resync       (sent_resync),
-      .stale_evt         (stale_evt),
-      .msg_parity_err    (msg_parity_err),
-      .msg_tvec_err      (msg_tvec_err)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lat                 (sm_latent),
+      .tv_req              (sm_tv_req),
+      .run                 (run),
+      .quiet               (quiet),
+      .clear               (clear),
+      .sm_kill             (sm_kill),
+      .csr_ep_id           (csr_ep_id),
+      .csr_ep_count        (csr_ep_count),
+      .csr_peer_en         (csr_peer_en),
+      .csr_refresh         (csr_refresh),
+      .csr_quiet           (csr_quiet),
+      .spr_plane_rx_mask   (spr_plane_rx_mask),
+      .spr_plane_active    (spr_plane_active),
+      .spr_ctl_rx_valid    (spr_ctl_rx_valid),
+      .spr_ctl_rx_src      (spr_ctl_rx_src),
+      .spr_ctl_rx_seq      (spr_ctl_rx_seq),
+      .spr_ctl_rx_payload  (spr_ctl_rx_payload),
+      .spr_ctl_ready       (spr_ctl_ready),
+      .crd_ctl_valid       (crd_ctl_valid),
+      .crd_ctl_peer        (crd_ctl_peer),
+      .crd_ctl_plane_mask  (crd_ctl_plane_mask),
+      .crd_ctl_payload     (crd_ctl_payload),
+      .crd_peer_upd_valid  (crd_peer_upd_valid),
+      .crd_peer_upd_peer   (crd_peer_upd_peer),
+      .crd_peer_upd_rx_mask(crd_peer_upd_rx_mask),
+      .crd_peer_upd_tx_mask(crd_peer_upd_tx_mask),
+      .crd_peer_lost       (crd_peer_lost),
+      .lane_peer           (lane_peer),
+      .src_lane_valid      (src_lane_valid),
+      .src_lane_bits       (src_lane_bits),
+      .src_lane_done       (src_lane_done),
+      .dst_lane_valid      (dst_lane_valid),
+      .dst_lane_bits       (dst_lane_bits),
+      .dst_lane_done       (dst_lane_done),
+      .unsync_mask         (unsync_mask),
+      .src_trigger_valid   (src_trigger_valid),
+      .src_trigger_peer    (src_trigger_peer),
+      .dst_trigger_valid   (dst_trigger_valid),
+      .dst_trigger_peer    (dst_trigger_peer),
+      .tx_rd_en            (tx_rd_en),
+      .tx_rd_addr          (tx_rd_addr),
+      .src_tx_data         (src_tx_data),
+      .dst_tx_data         (dst_tx_data),
+      .restart_evt         (crd_peer_restart_evt),
+      .stale_evt           (stale_evt),
+      .rx_overflow         (rx_overflow),
+      .fsm_err             (msg_fsm_err),
+      .parity_err          (msg_parity_err),
+      .tvec_err            (msg_tvec_err)
   );
-
-  // An invalid state code holds every output that moves cells or credit.
-  assign crd_voq_elig = run ? elig_q : {RSF_NUM_VOQ{1'b0}};
-  assign crd_quiet = !run;
-  assign crd_ctl_valid = ctl_valid && !state_bad;
-  assign crd_win_sync_valid = sync_valid && !state_bad;
 
   // events
   assign crd_drop_evt[0] = stale_evt;
-  assign crd_resync_evt = crd_win_sync_valid || (sent_valid && (|sent_resync));
-  assign crd_peer_restart_evt = restart_valid;
 
   // checkers
   assign crd_chk[RSF_CHK_PARITY] = state_err || quiet_err || src_parity_err || dst_parity_err ||
-                                   sch_parity_err || msg_parity_err;
-  assign crd_chk[RSF_CHK_FSM] = state_bad;
-  assign crd_chk[RSF_CHK_TVEC] = src_tvec_err || dst_tvec_err || sch_tvec_err || msg_tvec_err;
+                                   sched_parity_err || msg_parity_err;
+  assign crd_chk[RSF_CHK_FSM] = state_bad || msg_fsm_err;
+  assign crd_chk[RSF_CHK_TVEC] = src_tvec_err || dst_tvec_err || msg_tvec_err;
   assign crd_chk[RSF_CHK_RELCMP] = 1'b0;
-  assign crd_chk[RSF_CHK_ECC1] = 1'b0;
-  assign crd_chk[RSF_CHK_ECC2] = 1'b0;
+  assign crd_chk[RSF_CHK_ECC1] = src_ecc1_err || dst_ecc1_err;
+  assign crd_chk[RSF_CHK_ECC2] = src_ecc2_err || dst_ecc2_err;
   assign crd_chk[RSF_CHK_CRC] = 1'b0;
 
 endmodule

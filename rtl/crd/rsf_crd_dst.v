@@ -1,10 +1,9 @@
-// Destination side of the credit protocol, one window per (source, class).
-// Requests from a control cell are applied to the four windows of the
-// sending peer in one cycle. Sync requests only mark a window, and a single
-// sync engine applies one marked window per cycle, because rob takes one
-// sync pulse at a time. We keep the reserved space as a running sum: grants
-// add to it, while freed advances (picked up one moved window per cycle and
-// by the scheduler visit), syncs and peer restarts take from it.
+// Destination side of the credit protocol, one window word per (source,
+// class) in two tables read and written together. The pipeline has the same
+// four stages as the source side and serves request lanes, frees from rob,
+// sync retries, peer unsyncs, scheduler visits and the reclaim and refresh
+// scans. All credit accounting happens in the compute stage, so the reserved
+// sum and the single outstanding sync never race.
 module rsf_crd_dst (
     clk,
     rst_n,
@@ -12,50 +11,53 @@ module rsf_crd_dst (
     tv_req,
     run,
     clear,
-    req_valid,
-    req_peer,
-    req_lane_valid,
-    req_lane_sync,
-    req_lane_epoch,
-    req_lane_backlog,
-    req_lane_next,
-    req_lane_end,
-    restart_valid,
-    restart_peer,
-    sent_valid,
-    sent_peer,
-    sent_limit,
-    sent_resync,
-    sch_we,
-    sch_win,
-    sch_limit,
-    sch_freed,
-    sch_deficit,
-    sch_hint,
-    sch_wait,
-    sch_add,
-    sch_release,
-    reclaim_mask,
-    rob_win_freed,
-    crd_win_limit,
-    crd_win_synced,
-    crd_win_src_next,
-    crd_win_sync_valid,
-    crd_win_sync_win,
-    crd_win_sync_seq,
-    win_qend,
-    win_end,
-    win_freed,
-    win_sent_limit,
-    win_deficit,
-    win_epoch,
-    win_resync,
-    win_ready,
-    win_active,
-    reserved,
-    dst_trigger,
-    dst_parity_err,
-    dst_tvec_err
+    csr_class_mode,
+    csr_quantum,
+    csr_sched_part,
+    rob_free_valid,
+    rob_free_win,
+    rob_free_seq,
+    rob_free_epoch,
+    rob_drain_cells,
+    rob_sync_ack_valid,
+    lane_valid,
+    lane_peer,
+    lane_bits,
+    lane_done,
+    unsync_mask,
+    pick_valid,
+    pick_win,
+    pick_take,
+    push_valid,
+    push_win,
+    visit_done,
+    visit_gc,
+    visit_blocked,
+    grant_cells,
+    completion,
+    starve_see,
+    tokens,
+    reclaim_fire,
+    reclaim_all,
+    tx_rd_en,
+    tx_rd_addr,
+    tx_rd_data,
+    trigger_valid,
+    trigger_peer,
+    crd_win_upd_valid,
+    crd_win_upd_win,
+    crd_win_upd_limit,
+    crd_win_upd_src_next,
+    crd_win_upd_synced,
+    crd_sync_valid,
+    crd_sync_win,
+    crd_sync_seq,
+    crd_sync_epoch,
+    resync_evt,
+    parity_err,
+    tvec_err,
+    ecc1_err,
+    ecc2_err
 );
 
   // The shared include files hold constants for every unit.
@@ -65,7 +67,48 @@ module rsf_crd_dst (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DeficitW = 10;
-  localparam integer ReserveW = 10;
+  localparam integer ResW = 10;
+  localparam integer GrantW = 7;
+
+  // Grant table word
+  localparam integer LimitLo = 0;
+  localparam integer FreedLo = 12;
+  localparam integer EpochLo = 24;
+  localparam integer SyncedBit = 27;
+  localparam integer DeficitLo = 28;
+  localparam integer RobEpochLo = 38;
+  localparam integer UnsentLo = 41;
+  localparam integer ResyncBit = 44;
+  localparam integer ResyncEpochLo = 45;
+  localparam integer GrantWordW = 48;
+
+  // Request table word, placed above the grant word
+  localparam integer NextLo = 48;
+  localparam integer QendLo = 60;
+  localparam integer EndLo = 72;
+  localparam integer PendBit = 84;
+  localparam integer PendEpochLo = 85;
+  localparam integer ReqWordW = 40;
+  localparam integer WordW = GrantWordW + ReqWordW;
+
+  // Request lane: {valid, sync, epoch, backlog, next, end}
+  localparam integer LaneW = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+
+  // Grant lane for the message block: {valid, resync, epoch, limit}
+  localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
+
+  localparam [2:0] OpInit = 3'd0;
+  localparam [2:0] OpLane = 3'd1;
+  localparam [2:0] OpFree = 3'd2;
+  localparam [2:0] OpVisit = 3'd3;
+  localparam [2:0] OpRetry = 3'd4;
+  localparam [2:0] OpUnsync = 3'd5;
+  localparam [2:0] OpClear = 3'd6;
+  localparam [2:0] OpScan = 3'd7;
+
+  localparam integer ArgW = LaneW;
+  localparam integer ReqStageW = 1 + 3 + RSF_WIN_W + ArgW;
+  localparam integer HistW = 1 + RSF_WIN_W + WordW;
 
   input wire clk;
   input wire rst_n;
@@ -73,592 +116,1063 @@ module rsf_crd_dst (
   input wire tv_req;
   input wire run;
   input wire clear;
-  input wire req_valid;
-  input wire [RSF_EP_W-1:0] req_peer;
-  input wire [RSF_NUM_CLASSES-1:0] req_lane_valid;
-  input wire [RSF_NUM_CLASSES-1:0] req_lane_sync;
-  input wire [RSF_NUM_CLASSES*RSF_EPOCH_W-1:0] req_lane_epoch;
-  input wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] req_lane_backlog;
-  input wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] req_lane_next;
-  input wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] req_lane_end;
-  input wire restart_valid;
-  input wire [RSF_EP_W-1:0] restart_peer;
-  input wire sent_valid;
-  input wire [RSF_EP_W-1:0] sent_peer;
-  input wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] sent_limit;
-  input wire [RSF_NUM_CLASSES-1:0] sent_resync;
-  input wire sch_we;
-  input wire [RSF_WIN_W-1:0] sch_win;
-  input wire [RSF_SEQ_W-1:0] sch_limit;
-  input wire [RSF_SEQ_W-1:0] sch_freed;
-  input wire [DeficitW-1:0] sch_deficit;
-  input wire sch_hint;
-  input wire sch_wait;
-  input wire [ReserveW-1:0] sch_add;
-  input wire [ReserveW-1:0] sch_release;
-  input wire [RSF_NUM_WIN-1:0] reclaim_mask;
-  input wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] rob_win_freed;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] crd_win_limit;
-  output wire [RSF_NUM_WIN-1:0] crd_win_synced;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] crd_win_src_next;
-  output wire crd_win_sync_valid;
-  output wire [RSF_WIN_W-1:0] crd_win_sync_win;
-  output wire [RSF_SEQ_W-1:0] crd_win_sync_seq;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] win_qend;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] win_end;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] win_freed;
-  output wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] win_sent_limit;
-  output wire [RSF_NUM_WIN*DeficitW-1:0] win_deficit;
-  output wire [RSF_NUM_WIN*RSF_EPOCH_W-1:0] win_epoch;
-  output wire [RSF_NUM_WIN-1:0] win_resync;
-  output wire [RSF_NUM_WIN-1:0] win_ready;
-  output wire [RSF_NUM_WIN-1:0] win_active;
-  output wire [ReserveW-1:0] reserved;
-  output wire [RSF_NUM_EP-1:0] dst_trigger;
-  output wire dst_parity_err;
-  output wire dst_tvec_err;
+  input wire [RSF_NUM_CLASSES*RSF_MODE_W-1:0] csr_class_mode;
+  input wire [RSF_NUM_CLASSES*RSF_QUANTUM_W-1:0] csr_quantum;
+  input wire [RSF_PART_W-1:0] csr_sched_part;
+  input wire rob_free_valid;
+  input wire [RSF_WIN_W-1:0] rob_free_win;
+  input wire [RSF_SEQ_W-1:0] rob_free_seq;
+  input wire [RSF_EPOCH_W-1:0] rob_free_epoch;
+  input wire [RSF_HELD_W-1:0] rob_drain_cells;
+  input wire rob_sync_ack_valid;
+  input wire lane_valid;
+  input wire [RSF_EP_W-1:0] lane_peer;
+  input wire [RSF_NUM_CLASSES*LaneW-1:0] lane_bits;
+  output wire lane_done;
+  input wire [RSF_NUM_EP-1:0] unsync_mask;
+  input wire pick_valid;
+  input wire [RSF_WIN_W-1:0] pick_win;
+  output wire pick_take;
+  output wire push_valid;
+  output wire [RSF_WIN_W-1:0] push_win;
+  output wire visit_done;
+  output wire visit_gc;
+  output wire visit_blocked;
+  output wire [GrantW-1:0] grant_cells;
+  output wire completion;
+  output wire starve_see;
+  input wire [GrantW-1:0] tokens;
+  input wire reclaim_fire;
+  input wire reclaim_all;
+  input wire tx_rd_en;
+  input wire [RSF_WIN_W-1:0] tx_rd_addr;
+  output wire [GntW-1:0] tx_rd_data;
+  output wire trigger_valid;
+  output wire [RSF_EP_W-1:0] trigger_peer;
+  output wire crd_win_upd_valid;
+  output wire [RSF_WIN_W-1:0] crd_win_upd_win;
+  output wire [RSF_SEQ_W-1:0] crd_win_upd_limit;
+  output wire [RSF_SEQ_W-1:0] crd_win_upd_src_next;
+  output wire crd_win_upd_synced;
+  output wire crd_sync_valid;
+  output wire [RSF_WIN_W-1:0] crd_sync_win;
+  output wire [RSF_SEQ_W-1:0] crd_sync_seq;
+  output wire [RSF_EPOCH_W-1:0] crd_sync_epoch;
+  output wire resync_evt;
+  output wire parity_err;
+  output wire tvec_err;
+  output wire ecc1_err;
+  output wire ecc2_err;
 
+  // Arbiter
+  wire [                                  7:0] scan_q;
+  reg  [                                  7:0] scan_d;
+  wire                                         scan_active;
+  wire                                         scan_init;
+  wire [                        RSF_WIN_W-1:0] scan_idx;
+  wire                                         clear_q;
+  wire [               RSF_EP_W+RSF_CLASS_W:0] unsync_q;
+  reg  [               RSF_EP_W+RSF_CLASS_W:0] unsync_d;
+  wire [                       RSF_NUM_EP-1:0] unsync_pend_q;
+  reg  [                       RSF_NUM_EP-1:0] unsync_pend_d;
+  reg  [                         RSF_EP_W-1:0] unsync_pick;
+  wire [                    RSF_NUM_CLASSES:0] lane_q;
+  reg  [                    RSF_NUM_CLASSES:0] lane_d;
+  reg  [                      RSF_CLASS_W-1:0] lane_pick;
+  wire [                        RSF_WIN_W+1:0] reclaim_q;
+  reg  [                        RSF_WIN_W+1:0] reclaim_d;
+  wire [                        RSF_WIN_W-1:0] refresh_q;
+  wire [                      RSF_NUM_WIN-1:0] needvisit_q;
+  reg  [                      RSF_NUM_WIN-1:0] needvisit_d;
+  wire [                        RSF_WIN_W-1:0] retry_idx;
+  wire                                         retry_any;
+  wire                                         retry_flight_q;
+  wire                                         retry_ready;
+  reg                                          take_scan;
+  reg                                          take_free;
+  reg                                          take_retry;
+  reg                                          take_unsync;
+  reg                                          take_lane;
+  reg                                          take_reclaim;
+  reg                                          take_visit;
+  reg                                          take_refresh;
+  reg  [                        ReqStageW-1:0] s0_d;
 
-  // Request word: {resync_epoch, sync_epoch, end, qend, next}
-  localparam integer ReqW = 3 * RSF_SEQ_W + 2 * RSF_EPOCH_W;
+  // Pipeline
+  wire [                        ReqStageW-1:0] s0_q;
+  wire [                        ReqStageW-1:0] s1_q;
+  wire [                        ReqStageW-1:0] s2_q;
+  wire [                       GrantWordW+7:0] grant_raw;
+  wire [                         ReqWordW+7:0] req_raw;
+  wire [                                 63:0] grant_fixed;
+  wire [                                 63:0] req_fixed;
+  wire [                                  1:0] ram_single;
+  wire [                                  1:0] ram_double;
+  wire                                         s1_check;
+  wire [                            WordW-1:0] s2_word_q;
+  wire [                                  1:0] ecc_q;
 
-  // Main word: {epoch, deficit, freed_seen, limit}
-  localparam integer MainW = 2 * RSF_SEQ_W + DeficitW + RSF_EPOCH_W;
+  // Compute
+  wire                                         s2_valid;
+  wire [                                  2:0] s2_op;
+  wire [                        RSF_WIN_W-1:0] s2_idx;
+  wire [                             ArgW-1:0] s2_arg;
+  reg  [                            WordW-1:0] s2_cur;
+  reg  [                            WordW-1:0] s2_new;
+  wire [                        RSF_SEQ_W-1:0] cur_limit;
+  wire [                        RSF_SEQ_W-1:0] cur_freed;
+  wire [                      RSF_EPOCH_W-1:0] cur_epoch;
+  wire                                         cur_synced;
+  wire [                         DeficitW-1:0] cur_deficit;
+  wire [                      RSF_EPOCH_W-1:0] cur_rob_epoch;
+  wire [                                  2:0] cur_unsent;
+  wire                                         cur_resync;
+  wire [                        RSF_SEQ_W-1:0] cur_next;
+  wire [                        RSF_SEQ_W-1:0] cur_qend;
+  wire                                         cur_pend;
+  wire [                      RSF_EPOCH_W-1:0] cur_pend_epoch;
+  wire [                       RSF_MODE_W-1:0] s2_mode;
+  wire                                         s2_credit;
+  wire                                         s2_gc;
+  wire                                         lane_on;
+  wire                                         lane_sync;
+  wire [                      RSF_EPOCH_W-1:0] lane_epoch;
+  wire [                        RSF_SEQ_W-1:0] lane_backlog;
+  wire [                        RSF_SEQ_W-1:0] lane_next;
+  wire [                        RSF_SEQ_W-1:0] lane_end;
+  wire                                         lane_epoch_match;
+  wire                                         lane_sync_req;
+  wire [                        RSF_SEQ_W-1:0] sync_next;
+  wire [                      RSF_EPOCH_W-1:0] sync_epoch;
+  wire [                        RSF_SEQ_W-1:0] held;
+  wire [                        RSF_SEQ_W-1:0] next_gap;
+  wire                                         next_behind;
+  wire                                         next_equal;
+  wire [                        RSF_SEQ_W-1:0] limit_gap;
+  wire                                         ahead_behind;
+  wire                                         ahead_equal;
+  wire                                         ahead;
+  wire [                        RSF_SEQ_W-1:0] gain;
+  wire                                         gain_behind;
+  wire                                         defer;
+  wire [                        RSF_SEQ_W-1:0] free_seq;
+  wire [                      RSF_EPOCH_W-1:0] free_epoch;
+  wire                                         visit_ok;
+  wire [                           GrantW-1:0] visit_cells;
+  wire                                         visit_completion;
+  wire [                         DeficitW-1:0] visit_deficit;
+  wire                                         visit_demand;
+  wire                                         visit_starve;
+  wire [                             GrantW:0] unsent_sum;
+  wire [                    RSF_QUANTUM_W-1:0] quantum;
+  reg                                          do_apply;
+  reg                                          do_drop;
+  reg                                          need_retry;
+  reg                                          s2_trigger;
+  reg                                          s2_push;
+  reg                                          s2_resync;
+  reg  [                             ResW-1:0] res_release;
+  reg  [                             ResW-1:0] res_add;
+  wire                                         s2_upd;
 
-  // Flags: {waiting, hint, resync, sync_pend, synced}
-  localparam integer FlagW = 5;
-  localparam integer FlagSynced = 0;
-  localparam integer FlagPend = 1;
-  localparam integer FlagResync = 2;
-  localparam integer FlagHint = 3;
-  localparam integer FlagWait = 4;
+  // Credit space
+  wire [                             ResW-1:0] reserved_q;
+  wire [                             ResW-1:0] reserved_d;
+  wire [                               ResW:0] used;
+  wire [                               ResW:0] space;
+  wire [                             ResW-1:0] room;
+  wire [                 1+RSF_WIN_W+ResW-1:0] sync_hold_q;
+  reg  [                 1+RSF_WIN_W+ResW-1:0] sync_hold_d;
+  wire                                         sync_busy;
+  wire [1+RSF_WIN_W+RSF_SEQ_W+RSF_EPOCH_W-1:0] sync_out_q;
+  wire [1+RSF_WIN_W+RSF_SEQ_W+RSF_EPOCH_W-1:0] sync_out_d;
 
-  wire [     RSF_NUM_WIN*ReqW-1:0] req_q;
-  wire [    RSF_NUM_WIN*MainW-1:0] main_q;
-  wire [    RSF_NUM_WIN*FlagW-1:0] flag_q;
-  wire [RSF_NUM_WIN*RSF_SEQ_W-1:0] sent_q;
-  wire [          RSF_NUM_WIN-1:0] win_err;
-  wire [          RSF_NUM_WIN-1:0] sync_pend;
+  // Write-back
+  wire [                            HistW-1:0] s3_q;
+  wire [                            HistW-1:0] w1_q;
+  wire [                            HistW-1:0] w2_q;
+  wire [                            HistW-1:0] s3_d;
+  wire [                                  1:0] s3_side_q;
+  wire                                         s3_write;
+  wire [                        RSF_WIN_W-1:0] s3_idx;
+  wire [                            WordW-1:0] s3_word;
+  wire [                                  7:0] grant_check;
+  wire [                                  7:0] req_check;
+  wire [                             GntW-1:0] s3_lane;
+  wire [                                  7:0] s3_lane_check;
+  wire [                         RSF_EP_W+1:0] event_q;
+  wire [                         RSF_EP_W+1:0] event_d;
+  wire                                         parity_event_err;
 
-  // Request lanes
-  wire [      RSF_NUM_CLASSES-1:0] lane_store;
-  wire [      RSF_NUM_CLASSES-1:0] lane_sync_set;
-  wire [      RSF_NUM_CLASSES-1:0] lane_resync_set;
-  wire [      RSF_NUM_CLASSES-1:0] lane_cmp_err;
+  // Grant lanes read by the message block
+  wire [                             GntW+7:0] tx_raw;
+  wire [                                 63:0] tx_fixed;
+  wire                                         tx_single;
+  wire                                         tx_double;
+  wire                                         tx_check_q;
+  wire [                                  1:0] tx_ecc_q;
 
-  // Sync engine
-  wire                             sync_chosen;
-  wire                             sync_defer;
-  wire                             sync_requeue;
-  wire                             sync_needed;
-  wire [            RSF_SEQ_W-1:0] sync_rob_freed;
-  wire [            RSF_SEQ_W-1:0] sync_full_limit;
-  wire [            RSF_SEQ_W-1:0] defer_next_gap;
-  wire [            RSF_SEQ_W-1:0] defer_limit_gap;
-  wire                             defer_next_behind;
-  wire                             defer_next_equal;
-  wire [                      1:0] defer_cmp_err;
-  wire [          RSF_NUM_WIN-1:0] sync_grant;
-  wire [            RSF_WIN_W-1:0] sync_sel;
-  wire                             sync_any;
-  wire                             sync_arb_err;
-  wire                             sync_cancel_sel;
-  wire [    RSF_WIN_W+RSF_SEQ_W:0] sync_s1_q;
-  wire [    RSF_WIN_W+RSF_SEQ_W:0] sync_s1_d;
-  wire                             sync_s1_err;
-  wire                             sync_apply;
-  wire [            RSF_WIN_W-1:0] sync_win;
-  wire [             ReserveW-1:0] sync_limit;
-  wire [             ReserveW-1:0] sync_freed;
-  wire [            RSF_SEQ_W-1:0] sync_next;
-  wire [             ReserveW-1:0] sync_release;
+  wire [                                 15:0] reg_err;
+  wire [                                  4:0] cmp_err;
 
-  // Freed sweep
-  wire [          RSF_NUM_WIN-1:0] freed_moved;
-  wire [          RSF_NUM_WIN-1:0] reclaim_peer;
-  wire [            RSF_WIN_W-1:0] sweep_pick;
-  wire                             sweep_any;
-  wire                             sweep_valid;
-  wire                             sweep_arb_err;
-  wire [            RSF_WIN_W-1:0] sweep_q;
-  wire                             sweep_err;
-  wire                             sweep_skip;
-  wire [            RSF_SEQ_W-1:0] sweep_freed;
-  wire [            RSF_SEQ_W-1:0] sweep_limit;
-  wire [            RSF_SEQ_W-1:0] sweep_rob_freed;
-  wire [            RSF_SEQ_W-1:0] sweep_gain;
-  wire                             sweep_gain_behind;
-  wire [            RSF_SEQ_W-1:0] sweep_held;
-  wire [            RSF_SEQ_W-1:0] sweep_delta;
-  wire [                      1:0] sweep_cmp_err;
-
-  // Reserved space
-  wire [             ReserveW-1:0] reserved_d;
-  wire                             reserved_err;
-  wire                             wake;
-  reg  [             ReserveW-1:0] restart_release;
-
-  // Comparator outputs we do not need at this site
+  // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                             unused_defer_next_tv_done;
-  wire                             unused_defer_limit_behind;
-  wire                             unused_defer_limit_equal;
-  wire                             unused_defer_limit_tv_done;
-  wire [          RSF_NUM_WIN-1:0] unused_sweep_grant;
-  wire                             unused_sweep_gain_equal;
-  wire                             unused_sweep_gain_tv_done;
-  wire                             unused_sweep_held_a_behind_b;
-  wire                             unused_sweep_held_equal;
-  wire                             unused_sweep_held_tv_done;
+  wire                                         unused_held_behind;
+  wire [                      RSF_NUM_WIN-1:0] retry_onehot;
+  wire                                         unused_held_equal;
+  wire                                         unused_gain_equal;
+  wire [                                  3:0] unused_tv_done;
+  wire [                      63-GrantWordW:0] unused_grant_pad;
+  wire [                        63-ReqWordW:0] unused_req_pad;
+  wire [                            63-GntW:0] unused_tx_pad;
+  wire [                       GrantWordW+7:0] unused_grant_b;
+  wire [                         ReqWordW+7:0] unused_req_b;
+  wire [                             GntW+7:0] unused_lanes_a;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar c;
-  genvar w;
-
-  // request lanes
-  generate
-    for (c = 0; c < RSF_NUM_CLASSES; c = c + 1) begin : g_lane
-      wire [  RSF_WIN_W-1:0] lane_win;
-      wire [  RSF_SEQ_W-1:0] lane_limit;
-      wire [RSF_EPOCH_W-1:0] lane_applied;
-      wire [      FlagW-1:0] lane_flag;
-      wire [  RSF_SEQ_W-1:0] lane_next;
-      wire [RSF_EPOCH_W-1:0] lane_epoch;
-      wire                   lane_on;
-      wire                   lane_behind;
-      wire                   lane_equal;
-      wire                   lane_epoch_match;
-      wire                   lane_synced;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [  RSF_SEQ_W-1:0] unused_diff;
-      wire                   unused_done;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign lane_win = {req_peer, c[RSF_CLASS_W-1:0]};
-      assign lane_limit = main_q[lane_win*MainW+:RSF_SEQ_W];
-      assign lane_applied = main_q[lane_win*MainW+MainW-RSF_EPOCH_W+:RSF_EPOCH_W];
-      assign lane_flag = flag_q[lane_win*FlagW+:FlagW];
-      assign lane_next = req_lane_next[c*RSF_SEQ_W+:RSF_SEQ_W];
-      assign lane_epoch = req_lane_epoch[c*RSF_EPOCH_W+:RSF_EPOCH_W];
-      assign lane_on = req_valid && req_lane_valid[c];
-      assign lane_synced = lane_flag[FlagSynced];
-      assign lane_epoch_match = (lane_applied == lane_epoch);
-
-      // next_seq beyond limit
-      rsf_seqcmp_chk u_next_cmp (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .lat       (lat),
-          .use_valid (lane_on),
-          .a         (lane_next),
-          .b         (lane_limit),
-          .diff      (unused_diff),
-          .a_behind_b(lane_behind),
-          .equal     (lane_equal),
-          .tv_req    (tv_req),
-          .err       (lane_cmp_err[c]),
-          .tv_done   (unused_done)
-      );
-
-      // A normal request carrying an epoch the window did not apply is a
-      // leftover from before the last sync, so we ignore it.
-      assign lane_sync_set[c] = lane_on && req_lane_sync[c] && (!lane_synced || !lane_epoch_match);
-      assign lane_store[c] = lane_on && (lane_sync_set[c] || !lane_synced || lane_epoch_match);
-      assign lane_resync_set[c] = run && lane_on && !lane_sync_set[c] &&
-          ((!lane_synced && !lane_flag[FlagPend]) ||
-           (lane_synced && lane_epoch_match && !lane_behind && !lane_equal));
-    end
-  endgenerate
-
-  // sync engine, one window per cycle
-  rsf_rr_arb #(
-      .N    (RSF_NUM_WIN),
-      .IDX_W(RSF_WIN_W)
-  ) u_sync_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .lat      (lat),
-      .req      (sync_pend),
-      .advance  (1'b1),
-      .grant    (sync_grant),
-      .grant_idx(sync_sel),
-      .any      (sync_any),
-      .err      (sync_arb_err)
-  );
-
-  // A restart of the peer in flight cancels the chosen sync. We also take
-  // rob's freed of the picked window here, because deciding on the live value
-  // in the apply cycle made the pulse depend on an input within the cycle.
-  // An older freed only defers more, so it is safe.
-  assign sync_cancel_sel = clear ||
-      (restart_valid && (restart_peer == sync_sel[RSF_WIN_W-1:RSF_CLASS_W]));
-  assign sync_s1_d = {
-    sync_any && !sync_cancel_sel, sync_sel, rob_win_freed[sync_sel*RSF_SEQ_W+:RSF_SEQ_W]
-  };
+  // scan after reset and disable: {active, init, index}
+  assign scan_active = scan_q[7];
+  assign scan_init = scan_q[6];
+  assign scan_idx = scan_q[5:0];
 
   rsf_preg #(
-      .WIDTH(RSF_WIN_W + RSF_SEQ_W + 1)
-  ) u_sync_s1 (
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_clear (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (sync_s1_d),
-      .q    (sync_s1_q),
-      .err  (sync_s1_err)
+      .d    (clear),
+      .q    (clear_q),
+      .err  (reg_err[0])
   );
 
-  assign sync_win = sync_s1_q[RSF_SEQ_W+:RSF_WIN_W];
-  assign sync_rob_freed = sync_s1_q[0+:RSF_SEQ_W];
-  assign sync_chosen = sync_s1_q[RSF_WIN_W+RSF_SEQ_W] && !clear &&
-      !(restart_valid && (restart_peer == sync_win[RSF_WIN_W-1:RSF_CLASS_W]));
-
-  // A sync whose next_seq lies inside [freed, limit] of a synced window waits
-  // until rob has freed up to it, so no cell in flight is lost. We put it back
-  // on the pending list and look again on a later pick.
-  assign sync_full_limit = main_q[sync_win*MainW+:RSF_SEQ_W];
-
-  rsf_seqcmp_chk u_defer_next (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .use_valid (sync_chosen),
-      .a         (sync_next),
-      .b         (sync_rob_freed),
-      .diff      (defer_next_gap),
-      .a_behind_b(defer_next_behind),
-      .equal     (defer_next_equal),
-      .tv_req    (tv_req),
-      .err       (defer_cmp_err[0]),
-      .tv_done   (unused_defer_next_tv_done)
-  );
-
-  rsf_seqcmp_chk u_defer_limit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .use_valid (sync_chosen),
-      .a         (sync_full_limit),
-      .b         (sync_rob_freed),
-      .diff      (defer_limit_gap),
-      .a_behind_b(unused_defer_limit_behind),
-      .equal     (unused_defer_limit_equal),
-      .tv_req    (tv_req),
-      .err       (defer_cmp_err[1]),
-      .tv_done   (unused_defer_limit_tv_done)
-  );
-
-  assign sync_defer = flag_q[sync_win*FlagW+FlagSynced] && !defer_next_behind && !defer_next_equal &&
-                      (defer_next_gap <= defer_limit_gap);
-  // A sync request that arrives while its window is applied sees the old
-  // epoch and marks the window again. We drop that copy here, since its epoch
-  // is the applied one by now.
-  assign sync_needed = !flag_q[sync_win*FlagW+FlagSynced] ||
-      (req_q[sync_win*ReqW+3*RSF_SEQ_W+:RSF_EPOCH_W] != main_q[sync_win*MainW+MainW-RSF_EPOCH_W+:RSF_EPOCH_W]);
-  assign sync_apply = sync_chosen && sync_needed && !sync_defer;
-  assign sync_requeue = sync_chosen && sync_needed && sync_defer;
-  assign sync_limit = main_q[sync_win*MainW+:ReserveW];
-  assign sync_freed = main_q[sync_win*MainW+RSF_SEQ_W+:ReserveW];
-  assign sync_next = req_q[sync_win*ReqW+:RSF_SEQ_W];
-  assign sync_release = sync_apply ? sync_limit - sync_freed : {ReserveW{1'b0}};
-
-  assign crd_win_sync_valid = sync_apply;
-  assign crd_win_sync_win = sync_win;
-  assign crd_win_sync_seq = sync_next;
-
-  // freed sweep, one moved window per cycle
-  rsf_rr_arb #(
-      .N    (RSF_NUM_WIN),
-      .IDX_W(RSF_WIN_W)
-  ) u_sweep_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .lat      (lat),
-      .req      (freed_moved),
-      .advance  (1'b1),
-      .grant    (unused_sweep_grant),
-      .grant_idx(sweep_pick),
-      .any      (sweep_any),
-      .err      (sweep_arb_err)
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_WIN_W + 1)
-  ) u_sweep (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    ({sweep_any, sweep_pick}),
-      .q    ({sweep_valid, sweep_q}),
-      .err  (sweep_err)
-  );
-
-  assign sweep_skip = !sweep_valid || clear ||
-      (restart_valid && (restart_peer == sweep_q[RSF_WIN_W-1:RSF_CLASS_W])) || (sch_we && (sch_win == sweep_q)) || (sync_apply && (sync_win == sweep_q));
-  assign sweep_limit = main_q[sweep_q*MainW+:RSF_SEQ_W];
-  assign sweep_freed = main_q[sweep_q*MainW+RSF_SEQ_W+:RSF_SEQ_W];
-  assign sweep_rob_freed = rob_win_freed[sweep_q*RSF_SEQ_W+:RSF_SEQ_W];
-
-  rsf_seqcmp_chk u_sweep_gain (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .use_valid (!sweep_skip),
-      .a         (sweep_rob_freed),
-      .b         (sweep_freed),
-      .diff      (sweep_gain),
-      .a_behind_b(sweep_gain_behind),
-      .equal     (unused_sweep_gain_equal),
-      .tv_req    (tv_req),
-      .err       (sweep_cmp_err[0]),
-      .tv_done   (unused_sweep_gain_tv_done)
-  );
-
-  rsf_seqcmp_chk u_sweep_held (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .use_valid (!sweep_skip),
-      .a         (sweep_limit),
-      .b         (sweep_freed),
-      .diff      (sweep_held),
-      .a_behind_b(unused_sweep_held_a_behind_b),
-      .equal     (unused_sweep_held_equal),
-      .tv_req    (tv_req),
-      .err       (sweep_cmp_err[1]),
-      .tv_done   (unused_sweep_held_tv_done)
-  );
-
-  // Right after a sync rob may still show the old freed for a few cycles, so
-  // we take only a forward step and never more than the window holds.
-  assign sweep_delta = (sweep_skip || sweep_gain_behind) ? {RSF_SEQ_W{1'b0}} :
-                       (sweep_gain < sweep_held) ? sweep_gain : sweep_held;
-
-  // reserved space
-  always @* begin : p_restart_release
-    integer k;
-    restart_release = {ReserveW{1'b0}};
-    k = 0;
-    if (restart_valid) begin
-      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-        restart_release = restart_release +
-            main_q[(restart_peer*RSF_NUM_CLASSES+k)*MainW+:ReserveW] -
-            main_q[(restart_peer*RSF_NUM_CLASSES+k)*MainW+RSF_SEQ_W+:ReserveW];
+  always @* begin
+    scan_d = scan_q;
+    if (clear && !clear_q) begin
+      scan_d = {1'b1, scan_init && scan_active, 6'd0};
+    end else if (take_scan) begin
+      scan_d[5:0] = scan_idx + 1'b1;
+      if (scan_idx == {RSF_WIN_W{1'b1}}) begin
+        scan_d[7:6] = 2'b00;
       end
     end
   end
 
-  assign reserved_d = clear ? {ReserveW{1'b0}} :
-      reserved + sch_add - sch_release - sync_release - sweep_delta[ReserveW-1:0] - restart_release;
-  assign wake = (|sch_release) || (|sync_release) || (|sweep_delta) || (|restart_release);
+  rsf_preg #(
+      .WIDTH      (8),
+      .RESET_VALUE(8'b1100_0000)
+  ) u_scan (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (scan_d),
+      .q    (scan_q),
+      .err  (reg_err[1])
+  );
+
+  // peers to unsync, lowest index first
+  always @* begin : p_unsync_pick
+    integer k;
+    unsync_pick = {RSF_EP_W{1'b0}};
+    for (k = RSF_NUM_EP - 1; k >= 0; k = k - 1) begin
+      if (unsync_pend_q[k]) begin
+        unsync_pick = k[RSF_EP_W-1:0];
+      end
+    end
+  end
+
+  always @* begin
+    unsync_pend_d = unsync_pend_q;
+    unsync_d = unsync_q;
+    if (take_unsync) begin
+      unsync_d[RSF_CLASS_W-1:0] = unsync_q[RSF_CLASS_W-1:0] + 1'b1;
+      if (unsync_q[RSF_CLASS_W-1:0] == {RSF_CLASS_W{1'b1}}) begin
+        unsync_d[RSF_EP_W+RSF_CLASS_W] = 1'b0;
+      end
+    end else if (!unsync_q[RSF_EP_W+RSF_CLASS_W] && (|unsync_pend_q)) begin
+      unsync_d = {1'b1, unsync_pick, {RSF_CLASS_W{1'b0}}};
+      unsync_pend_d[unsync_pick] = 1'b0;
+    end
+    unsync_pend_d = unsync_pend_d | unsync_mask;
+    if (clear) begin
+      unsync_pend_d = {RSF_NUM_EP{1'b0}};
+      unsync_d = {(RSF_EP_W + RSF_CLASS_W + 1) {1'b0}};
+    end
+  end
 
   rsf_preg #(
-      .WIDTH(ReserveW)
+      .WIDTH(RSF_NUM_EP + RSF_EP_W + RSF_CLASS_W + 1)
+  ) u_unsync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({unsync_pend_d, unsync_d}),
+      .q    ({unsync_pend_q, unsync_q}),
+      .err  (reg_err[2])
+  );
+
+  // request lanes of the queued control cell: {loaded, lanes left}
+  always @* begin : p_lane_pick
+    integer k;
+    lane_pick = {RSF_CLASS_W{1'b0}};
+    for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
+      if (lane_q[k]) begin
+        lane_pick = k[RSF_CLASS_W-1:0];
+      end
+    end
+  end
+
+  always @* begin : p_lane
+    integer k;
+    lane_d = lane_q;
+    if (!lane_q[RSF_NUM_CLASSES] && lane_valid) begin
+      lane_d[RSF_NUM_CLASSES] = 1'b1;
+      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+        lane_d[k] = lane_bits[k*LaneW+LaneW-1];
+      end
+    end else if (lane_done) begin
+      lane_d = {(RSF_NUM_CLASSES + 1) {1'b0}};
+    end else if (take_lane) begin
+      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+        if (lane_pick == k[RSF_CLASS_W-1:0]) begin
+          lane_d[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign lane_done = lane_q[RSF_NUM_CLASSES] && !(|lane_q[RSF_NUM_CLASSES-1:0]);
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_CLASSES + 1)
+  ) u_lane (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (lane_d),
+      .q    (lane_q),
+      .err  (reg_err[3])
+  );
+
+  // reclaim scan: {active, every tier, index}
+  always @* begin
+    reclaim_d = reclaim_q;
+    if (take_reclaim) begin
+      reclaim_d[RSF_WIN_W-1:0] = reclaim_q[RSF_WIN_W-1:0] + 1'b1;
+      if (reclaim_q[RSF_WIN_W-1:0] == {RSF_WIN_W{1'b1}}) begin
+        reclaim_d[RSF_WIN_W+1] = 1'b0;
+      end
+    end else if (!reclaim_q[RSF_WIN_W+1] && reclaim_fire) begin
+      reclaim_d = {1'b1, reclaim_all, {RSF_WIN_W{1'b0}}};
+    end
+    if (clear) begin
+      reclaim_d = {(RSF_WIN_W + 2) {1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_WIN_W + 2)
+  ) u_reclaim (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (reclaim_d),
+      .q    (reclaim_q),
+      .err  (reg_err[4])
+  );
+
+  // Windows that wait for the single outstanding sync are retried one at a
+  // time once rob has answered.
+  rsf_rr_arb #(
+      .N    (RSF_NUM_WIN),
+      .IDX_W(RSF_WIN_W)
+  ) u_retry_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lat      (lat),
+      .req      (needvisit_q),
+      .advance  (take_retry),
+      .grant    (retry_onehot),
+      .grant_idx(retry_idx),
+      .any      (retry_any),
+      .err      (reg_err[5])
+  );
+
+  assign retry_ready = retry_any && !sync_busy && !retry_flight_q;
+
+  // arbiter, frees first because rob does not wait
+  always @* begin
+    take_scan = scan_active;
+    take_free = !take_scan && rob_free_valid;
+    take_retry = !take_scan && !take_free && retry_ready;
+    take_unsync = !take_scan && !take_free && !take_retry && unsync_q[RSF_EP_W+RSF_CLASS_W];
+    take_lane    = !take_scan && !take_free && !take_retry && !take_unsync &&
+                   lane_q[RSF_NUM_CLASSES] && (|lane_q[RSF_NUM_CLASSES-1:0]);
+    take_reclaim = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   reclaim_q[RSF_WIN_W+1];
+    take_visit   = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   !take_reclaim && pick_valid;
+    take_refresh = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   !take_reclaim && !take_visit;
+    if (take_scan) begin
+      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
+    end else if (take_free) begin
+      s0_d = {
+        1'b1,
+        OpFree,
+        rob_free_win,
+        {(ArgW - RSF_EPOCH_W - RSF_SEQ_W) {1'b0}},
+        rob_free_epoch,
+        rob_free_seq
+      };
+    end else if (take_retry) begin
+      s0_d = {1'b1, OpRetry, retry_idx, {ArgW{1'b0}}};
+    end else if (take_unsync) begin
+      s0_d = {1'b1, OpUnsync, unsync_q[RSF_EP_W+RSF_CLASS_W-1:0], {ArgW{1'b0}}};
+    end else if (take_lane) begin
+      s0_d = {1'b1, OpLane, lane_peer, lane_pick, lane_bits[lane_pick*LaneW+:LaneW]};
+    end else if (take_reclaim) begin
+      s0_d = {
+        1'b1, OpScan, reclaim_q[RSF_WIN_W-1:0], {(ArgW - 2) {1'b0}}, reclaim_q[RSF_WIN_W], 1'b1
+      };
+    end else if (take_visit) begin
+      s0_d = {1'b1, OpVisit, pick_win, {ArgW{1'b0}}};
+    end else begin
+      s0_d = {1'b1, OpScan, refresh_q, {ArgW{1'b0}}};
+    end
+  end
+
+  assign pick_take = take_visit;
+
+  rsf_preg #(
+      .WIDTH(RSF_WIN_W)
+  ) u_refresh (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (take_refresh),
+      .d    (refresh_q + 1'b1),
+      .q    (refresh_q),
+      .err  (reg_err[6])
+  );
+
+  // request stages
+  rsf_preg #(
+      .WIDTH(3 * ReqStageW)
+  ) u_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({s0_d, s0_q, s1_q}),
+      .q    ({s0_q, s1_q, s2_q}),
+      .err  (reg_err[7])
+  );
+
+  // window tables
+  rsf_ram_2p #(
+      .DEPTH (RSF_NUM_WIN),
+      .WIDTH (GrantWordW + 8),
+      .ADDR_W(RSF_WIN_W)
+  ) u_grant_table (
+      .clk    (clk),
+      .a_en   (s0_q[ReqStageW-1]),
+      .a_we   (1'b0),
+      .a_addr (s0_q[ArgW+:RSF_WIN_W]),
+      .a_wdata({(GrantWordW + 8) {1'b0}}),
+      .a_rdata(grant_raw),
+      .b_en   (s3_write),
+      .b_we   (1'b1),
+      .b_addr (s3_idx),
+      .b_wdata({grant_check, s3_word[GrantWordW-1:0]}),
+      .b_rdata(unused_grant_b)
+  );
+
+  rsf_ram_2p #(
+      .DEPTH (RSF_NUM_WIN),
+      .WIDTH (ReqWordW + 8),
+      .ADDR_W(RSF_WIN_W)
+  ) u_req_table (
+      .clk    (clk),
+      .a_en   (s0_q[ReqStageW-1]),
+      .a_we   (1'b0),
+      .a_addr (s0_q[ArgW+:RSF_WIN_W]),
+      .a_wdata({(ReqWordW + 8) {1'b0}}),
+      .a_rdata(req_raw),
+      .b_en   (s3_write),
+      .b_we   (1'b1),
+      .b_addr (s3_idx),
+      .b_wdata({req_check, s3_word[WordW-1:GrantWordW]}),
+      .b_rdata(unused_req_b)
+  );
+
+  // The check is decoded straight from the RAM outputs into the flag flops.
+  rsf_secded_dec u_grant_dec (
+      .data      ({{(64 - GrantWordW) {1'b0}}, grant_raw[GrantWordW-1:0]}),
+      .check     (grant_raw[GrantWordW+:8]),
+      .data_out  (grant_fixed),
+      .err_single(ram_single[0]),
+      .err_double(ram_double[0])
+  );
+
+  rsf_secded_dec u_req_dec (
+      .data      ({{(64 - ReqWordW) {1'b0}}, req_raw[ReqWordW-1:0]}),
+      .check     (req_raw[ReqWordW+:8]),
+      .data_out  (req_fixed),
+      .err_single(ram_single[1]),
+      .err_double(ram_double[1])
+  );
+
+  assign unused_grant_pad = grant_fixed[63:GrantWordW];
+  assign unused_req_pad = req_fixed[63:ReqWordW];
+
+  // Words are not checked until the scan after reset has written them all.
+  assign s1_check = s1_q[ReqStageW-1] && (s1_q[ReqStageW-2-:3] != OpInit) &&
+                    !(scan_active && scan_init);
+
+  rsf_preg #(
+      .WIDTH(WordW)
+  ) u_word (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({req_fixed[ReqWordW-1:0], grant_fixed[GrantWordW-1:0]}),
+      .q    (s2_word_q),
+      .err  (reg_err[8])
+  );
+
+  rsf_preg #(
+      .WIDTH(3)
+  ) u_ecc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({tx_rd_en, s1_check && (|ram_single), s1_check && (|ram_double)}),
+      .q    ({tx_check_q, ecc_q}),
+      .err  (reg_err[9])
+  );
+
+  // forwarding, newest first
+  assign s2_valid = s2_q[ReqStageW-1];
+  assign s2_op = s2_q[ReqStageW-2-:3];
+  assign s2_idx = s2_q[ArgW+:RSF_WIN_W];
+  assign s2_arg = s2_q[ArgW-1:0];
+
+  always @* begin
+    if (s2_op == OpInit) begin
+      s2_cur = {WordW{1'b0}};
+    end else if (s3_q[HistW-1] && (s3_q[WordW+:RSF_WIN_W] == s2_idx)) begin
+      s2_cur = s3_q[WordW-1:0];
+    end else if (w1_q[HistW-1] && (w1_q[WordW+:RSF_WIN_W] == s2_idx)) begin
+      s2_cur = w1_q[WordW-1:0];
+    end else if (w2_q[HistW-1] && (w2_q[WordW+:RSF_WIN_W] == s2_idx)) begin
+      s2_cur = w2_q[WordW-1:0];
+    end else begin
+      s2_cur = s2_word_q;
+    end
+  end
+
+  assign cur_limit = s2_cur[LimitLo+:RSF_SEQ_W];
+  assign cur_freed = s2_cur[FreedLo+:RSF_SEQ_W];
+  assign cur_epoch = s2_cur[EpochLo+:RSF_EPOCH_W];
+  assign cur_synced = s2_cur[SyncedBit];
+  assign cur_deficit = s2_cur[DeficitLo+:DeficitW];
+  assign cur_rob_epoch = s2_cur[RobEpochLo+:RSF_EPOCH_W];
+  assign cur_unsent = s2_cur[UnsentLo+:3];
+  assign cur_resync = s2_cur[ResyncBit];
+  assign cur_next = s2_cur[NextLo+:RSF_SEQ_W];
+  assign cur_qend = s2_cur[QendLo+:RSF_SEQ_W];
+  assign cur_pend = s2_cur[PendBit];
+  assign cur_pend_epoch = s2_cur[PendEpochLo+:RSF_EPOCH_W];
+
+  assign s2_mode = csr_class_mode[s2_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W];
+  assign s2_credit = (s2_mode == RSF_MODE_GC) || (s2_mode == RSF_MODE_BE);
+  assign s2_gc = (s2_mode == RSF_MODE_GC);
+  assign quantum = csr_quantum[s2_idx[RSF_CLASS_W-1:0]*RSF_QUANTUM_W+:RSF_QUANTUM_W];
+
+  assign lane_on = run && s2_credit && (s2_op == OpLane) && s2_arg[LaneW-1];
+  assign lane_sync = s2_arg[LaneW-2];
+  assign lane_epoch = s2_arg[3*RSF_SEQ_W+:RSF_EPOCH_W];
+  assign lane_backlog = s2_arg[2*RSF_SEQ_W+:RSF_SEQ_W];
+  assign lane_next = s2_arg[RSF_SEQ_W+:RSF_SEQ_W];
+  assign lane_end = s2_arg[0+:RSF_SEQ_W];
+  assign lane_epoch_match = (lane_epoch == cur_epoch);
+  assign lane_sync_req = lane_sync && (!cur_synced || !lane_epoch_match);
+  assign free_seq = s2_arg[0+:RSF_SEQ_W];
+  assign free_epoch = s2_arg[RSF_SEQ_W+:RSF_EPOCH_W];
+
+  // The sync under test is the lane's own, or the one parked in the word.
+  assign sync_next = (s2_op == OpLane) ? lane_next : cur_next;
+  assign sync_epoch = (s2_op == OpLane) ? lane_epoch : cur_pend_epoch;
+
+  rsf_seqcmp_chk u_held_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid),
+      .a         (cur_limit),
+      .b         (cur_freed),
+      .diff      (held),
+      .a_behind_b(unused_held_behind),
+      .equal     (unused_held_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[0]),
+      .tv_done   (unused_tv_done[0])
+  );
+
+  rsf_seqcmp_chk u_defer_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && ((s2_op == OpLane) || (s2_op == OpRetry))),
+      .a         (sync_next),
+      .b         (cur_freed),
+      .diff      (next_gap),
+      .a_behind_b(next_behind),
+      .equal     (next_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[1]),
+      .tv_done   (unused_tv_done[1])
+  );
+
+  rsf_seqcmp_chk u_ahead_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && (s2_op == OpLane)),
+      .a         (lane_next),
+      .b         (cur_limit),
+      .diff      (limit_gap),
+      .a_behind_b(ahead_behind),
+      .equal     (ahead_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[2]),
+      .tv_done   (unused_tv_done[2])
+  );
+
+  rsf_seqcmp_chk u_gain_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && (s2_op == OpFree)),
+      .a         (free_seq),
+      .b         (cur_freed),
+      .diff      (gain),
+      .a_behind_b(gain_behind),
+      .equal     (unused_gain_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[3]),
+      .tv_done   (unused_tv_done[3])
+  );
+
+  assign ahead = !ahead_behind && !ahead_equal && (limit_gap != {RSF_SEQ_W{1'b0}});
+
+  // A sync whose next_seq lies inside (freed, limit] of a synced window waits
+  // until rob has freed up to it, so no cell in flight is lost.
+  assign defer = cur_synced && !next_behind && !next_equal && (next_gap <= held);
+
+  // scheduler visit
+  assign visit_ok = s2_valid && (s2_op == OpVisit) && run && cur_synced && !cur_pend && !cur_resync;
+
+  rsf_crd_grant u_grant (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lat        (lat),
+      .tv_req     (tv_req),
+      .visit      (visit_ok),
+      .limit      (cur_limit),
+      .freed      (cur_freed),
+      .pkt_end    (s2_cur[EndLo+:RSF_SEQ_W]),
+      .qend       (cur_qend),
+      .deficit    (cur_deficit),
+      .quantum    (quantum),
+      .room       (room),
+      .tokens     (tokens),
+      .grant_cells(visit_cells),
+      .completion (visit_completion),
+      .deficit_new(visit_deficit),
+      .demand_left(visit_demand),
+      .starve_see (visit_starve),
+      .tvec_err   (cmp_err[4])
+  );
+
+  assign unsent_sum = {{(GrantW - 2) {1'b0}}, cur_unsent} + {1'b0, visit_cells};
+
+  // new window word
+  always @* begin
+    s2_new      = s2_cur;
+    do_apply    = 1'b0;
+    do_drop     = 1'b0;
+    need_retry  = 1'b0;
+    s2_trigger  = 1'b0;
+    s2_push     = 1'b0;
+    s2_resync   = 1'b0;
+    res_release = {ResW{1'b0}};
+    res_add     = {ResW{1'b0}};
+    case (s2_op)
+      OpClear: begin
+        s2_new[SyncedBit] = 1'b0;
+        s2_new[PendBit] = 1'b0;
+        s2_new[ResyncBit] = 1'b0;
+        s2_new[FreedLo+:RSF_SEQ_W] = cur_limit;
+        s2_new[DeficitLo+:DeficitW] = {DeficitW{1'b0}};
+        s2_new[RobEpochLo+:RSF_EPOCH_W] = cur_rob_epoch + 1'b1;
+      end
+      OpLane: begin
+        if (lane_on && lane_sync_req) begin
+          s2_new[NextLo+:RSF_SEQ_W] = lane_next;
+          s2_new[QendLo+:RSF_SEQ_W] = lane_next + lane_backlog;
+          s2_new[EndLo+:RSF_SEQ_W] = lane_end;
+          s2_new[PendBit] = 1'b1;
+          s2_new[PendEpochLo+:RSF_EPOCH_W] = lane_epoch;
+          do_apply = !defer && !sync_busy;
+          need_retry = !defer && sync_busy;
+        end else if (lane_on) begin
+          // A normal request is stored unless it is a leftover from before
+          // the last sync, or a sync is parked in the word.
+          if ((!cur_synced || lane_epoch_match) && !cur_pend) begin
+            s2_new[NextLo+:RSF_SEQ_W] = lane_next;
+            s2_new[QendLo+:RSF_SEQ_W] = lane_next + lane_backlog;
+            s2_new[EndLo+:RSF_SEQ_W] = lane_end;
+            s2_push = cur_synced;
+          end
+          if ((!cur_synced && !cur_pend) || (cur_synced && lane_epoch_match && ahead)) begin
+            s2_new[ResyncBit] = 1'b1;
+            s2_new[ResyncEpochLo+:RSF_EPOCH_W] = lane_epoch;
+            s2_trigger = 1'b1;
+            s2_resync = !cur_resync;
+          end
+        end
+      end
+      OpFree: begin
+        if ((free_epoch == cur_rob_epoch) && !gain_behind && (gain <= held)) begin
+          s2_new[FreedLo+:RSF_SEQ_W] = free_seq;
+          res_release = gain[ResW-1:0];
+          s2_push = cur_synced;
+          need_retry = cur_pend;
+        end
+      end
+      OpRetry: begin
+        if (cur_pend) begin
+          do_apply   = !defer && !sync_busy;
+          need_retry = !defer && sync_busy;
+        end else if (!cur_synced && (held != {RSF_SEQ_W{1'b0}})) begin
+          do_drop = !sync_busy;
+          need_retry = sync_busy;
+        end
+      end
+      OpUnsync: begin
+        s2_new[SyncedBit] = 1'b0;
+        s2_new[PendBit] = 1'b0;
+        s2_new[ResyncBit] = 1'b0;
+        s2_new[DeficitLo+:DeficitW] = {DeficitW{1'b0}};
+        do_drop = (held != {RSF_SEQ_W{1'b0}}) && !sync_busy;
+        need_retry = (held != {RSF_SEQ_W{1'b0}}) && sync_busy;
+      end
+      OpVisit: begin
+        if (visit_ok) begin
+          s2_new[LimitLo+:RSF_SEQ_W] = cur_limit + {{(RSF_SEQ_W - GrantW) {1'b0}}, visit_cells};
+          s2_new[DeficitLo+:DeficitW] = visit_deficit;
+          res_add = {{(ResW - GrantW) {1'b0}}, visit_cells};
+          s2_push = visit_demand;
+          // A completion grant, or eight cells granted since the last one
+          // queued, asks for a control cell to the peer.
+          if (visit_completion || (unsent_sum >= 8)) begin
+            s2_new[UnsentLo+:3] = 3'd0;
+            s2_trigger = 1'b1;
+          end else begin
+            s2_new[UnsentLo+:3] = unsent_sum[2:0];
+          end
+        end
+      end
+      OpScan: begin
+        if (s2_arg[0]) begin
+          if (run && cur_synced && !cur_pend && !cur_resync && (cur_qend == cur_next) &&
+              (held != {RSF_SEQ_W{1'b0}}) && (s2_arg[1] || !s2_gc)) begin
+            s2_new[ResyncBit] = 1'b1;
+            s2_new[ResyncEpochLo+:RSF_EPOCH_W] = cur_epoch;
+            s2_trigger = 1'b1;
+            s2_resync = 1'b1;
+          end
+        end else begin
+          s2_push = cur_synced && !cur_pend;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // sync applied, limit = freed = next_seq
+    if (do_apply) begin
+      s2_new[LimitLo+:RSF_SEQ_W] = sync_next;
+      s2_new[FreedLo+:RSF_SEQ_W] = sync_next;
+      s2_new[EpochLo+:RSF_EPOCH_W] = sync_epoch;
+      s2_new[SyncedBit] = 1'b1;
+      s2_new[DeficitLo+:DeficitW] = {DeficitW{1'b0}};
+      s2_new[RobEpochLo+:RSF_EPOCH_W] = cur_rob_epoch + 1'b1;
+      s2_new[UnsentLo+:3] = 3'd0;
+      s2_new[ResyncBit] = 1'b0;
+      s2_new[PendBit] = 1'b0;
+      res_release = held[ResW-1:0];
+      s2_trigger = 1'b1;
+      s2_push = 1'b1;
+      s2_resync = 1'b1;
+    end
+
+    // An unsynced window gives its cells back to rob under a new epoch.
+    if (do_drop) begin
+      s2_new[FreedLo+:RSF_SEQ_W] = cur_limit;
+      s2_new[RobEpochLo+:RSF_EPOCH_W] = cur_rob_epoch + 1'b1;
+      res_release = held[ResW-1:0];
+    end
+
+    if (!s2_valid) begin
+      s2_trigger = 1'b0;
+      s2_push = 1'b0;
+      s2_resync = 1'b0;
+    end
+  end
+
+  assign s2_upd = s2_valid && (s2_op != OpInit) &&
+                  ((s2_new[LimitLo+:RSF_SEQ_W] != cur_limit) ||
+                   (s2_new[NextLo+:RSF_SEQ_W] != cur_next) || (s2_new[SyncedBit] != cur_synced));
+
+  // retry marks
+  always @* begin
+    needvisit_d = needvisit_q;
+    if (take_retry) begin
+      needvisit_d[retry_idx] = 1'b0;
+    end
+    if (s2_valid && need_retry) begin
+      needvisit_d[s2_idx] = 1'b1;
+    end
+    if (clear) begin
+      needvisit_d = {RSF_NUM_WIN{1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_WIN + 1)
+  ) u_needvisit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        needvisit_d, !clear && (take_retry || (retry_flight_q && !(s2_valid && (s2_op == OpRetry))))
+      }),
+      .q({needvisit_q, retry_flight_q}),
+      .err(reg_err[10])
+  );
+
+  // Reserved space is the sum of limit - freed over the windows. The old
+  // reservation of a synced window stays charged until rob answers the sync,
+  // after which rob_drain_cells covers what rob still holds.
+  assign reserved_d = clear ? {ResW{1'b0}} : reserved_q + res_add - res_release;
+
+  rsf_preg #(
+      .WIDTH(ResW)
   ) u_reserved (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
       .d    (reserved_d),
-      .q    (reserved),
-      .err  (reserved_err)
+      .q    (reserved_q),
+      .err  (reg_err[11])
   );
 
-  // window state
-  generate
-    for (w = 0; w < RSF_NUM_WIN; w = w + 1) begin : g_win
-      localparam integer Class = w % RSF_NUM_CLASSES;
-      localparam integer Peer = w / RSF_NUM_CLASSES;
+  assign sync_busy = sync_hold_q[RSF_WIN_W+ResW];
 
-      wire [     ReqW-1:0] req_word;
-      wire [    MainW-1:0] main_word;
-      wire [    FlagW-1:0] flag_word;
-      wire                 lane_hit;
-      wire                 restart_hit;
-      wire                 sent_hit;
-      wire                 sync_hit;
-      wire                 sweep_hit;
-      wire                 reclaim_hit;
-      wire                 sch_hit;
-      wire [RSF_SEQ_W-1:0] lane_next;
-      wire [RSF_SEQ_W-1:0] lane_qend;
-      wire [          2:0] errs;
-      reg  [     ReqW-1:0] req_n;
-      reg  [    MainW-1:0] main_n;
-      reg  [    FlagW-1:0] flag_n;
-      reg  [RSF_SEQ_W-1:0] sent_n;
-
-      assign req_word = req_q[w*ReqW+:ReqW];
-      assign main_word = main_q[w*MainW+:MainW];
-      assign flag_word = flag_q[w*FlagW+:FlagW];
-
-      assign lane_hit = req_valid && (req_peer == Peer[RSF_EP_W-1:0]);
-      assign restart_hit = clear || (restart_valid && (restart_peer == Peer[RSF_EP_W-1:0]));
-      assign sent_hit = sent_valid && (sent_peer == Peer[RSF_EP_W-1:0]);
-      assign sync_hit = sync_apply && (sync_win == w[RSF_WIN_W-1:0]);
-      assign reclaim_hit = reclaim_mask[w] && flag_word[FlagSynced] && !flag_word[FlagPend] &&
-                           !flag_word[FlagResync] &&
-                           (req_word[RSF_SEQ_W+:RSF_SEQ_W] == req_word[0+:RSF_SEQ_W]) &&
-                           (main_word[0+:RSF_SEQ_W] != main_word[RSF_SEQ_W+:RSF_SEQ_W]);
-      assign reclaim_peer[w] = reclaim_hit;
-      assign sweep_hit = sweep_valid && (sweep_q == w[RSF_WIN_W-1:0]);
-      assign freed_moved[w] = rob_win_freed[w*RSF_SEQ_W+:RSF_SEQ_W] != main_word[RSF_SEQ_W+:RSF_SEQ_W];
-      assign sch_hit = sch_we && (sch_win == w[RSF_WIN_W-1:0]) && !sync_hit;
-      assign lane_next = req_lane_next[Class*RSF_SEQ_W+:RSF_SEQ_W];
-      assign lane_qend = lane_next + req_lane_backlog[Class*RSF_SEQ_W+:RSF_SEQ_W];
-
-      always @* begin
-        req_n  = req_word;
-        main_n = main_word;
-        flag_n = flag_word;
-        sent_n = sent_q[w*RSF_SEQ_W+:RSF_SEQ_W];
-
-        if (wake) begin
-          flag_n[FlagWait] = 1'b0;
-        end
-
-        // pulled by the sync engine
-        if (sync_any && sync_grant[w]) begin
-          flag_n[FlagPend] = 1'b0;
-        end
-
-        if (sync_requeue && (sync_win == w[RSF_WIN_W-1:0])) begin
-          flag_n[FlagPend] = 1'b1;
-        end
-
-        // idle credit reclaim
-        if (reclaim_hit) begin
-          flag_n[FlagResync] = 1'b1;
-          req_n[3*RSF_SEQ_W+RSF_EPOCH_W+:RSF_EPOCH_W] = main_word[MainW-1-:RSF_EPOCH_W];
-        end
-
-        // request from the peer
-        if (lane_hit && lane_store[Class]) begin
-          req_n[0+:RSF_SEQ_W] = lane_next;
-          req_n[RSF_SEQ_W+:RSF_SEQ_W] = lane_qend;
-          req_n[2*RSF_SEQ_W+:RSF_SEQ_W] = req_lane_end[Class*RSF_SEQ_W+:RSF_SEQ_W];
-          flag_n[FlagHint] = 1'b1;
-        end
-        if (lane_hit && lane_sync_set[Class]) begin
-          req_n[3*RSF_SEQ_W+:RSF_EPOCH_W] = req_lane_epoch[Class*RSF_EPOCH_W+:RSF_EPOCH_W];
-          flag_n[FlagPend] = 1'b1;
-        end
-
-        // freed sweep
-        if (sweep_hit) begin
-          main_n[RSF_SEQ_W+:RSF_SEQ_W] = main_word[RSF_SEQ_W+:RSF_SEQ_W] + sweep_delta;
-        end
-
-        // scheduler visit
-        if (sch_hit) begin
-          main_n[0+:RSF_SEQ_W] = sch_limit;
-          main_n[RSF_SEQ_W+:RSF_SEQ_W] = sch_freed;
-          main_n[2*RSF_SEQ_W+:DeficitW] = sch_deficit;
-          flag_n[FlagHint] = sch_hint || (lane_hit && lane_store[Class]);
-          flag_n[FlagWait] = sch_wait && !wake;
-        end
-
-        // control cell taken by spr
-        if (sent_hit) begin
-          sent_n = sent_limit[Class*RSF_SEQ_W+:RSF_SEQ_W];
-          if (sent_resync[Class]) begin
-            flag_n[FlagResync] = 1'b0;
-          end
-        end
-        if (lane_hit && lane_resync_set[Class]) begin
-          flag_n[FlagResync] = 1'b1;
-          req_n[3*RSF_SEQ_W+RSF_EPOCH_W+:RSF_EPOCH_W] =
-              req_lane_epoch[Class*RSF_EPOCH_W+:RSF_EPOCH_W];
-        end
-
-        // sync applied, limit = freed = next_seq
-        if (sync_hit) begin
-          main_n = {
-            req_word[3*RSF_SEQ_W+:RSF_EPOCH_W],
-            {DeficitW{1'b0}},
-            req_word[0+:RSF_SEQ_W],
-            req_word[0+:RSF_SEQ_W]
-          };
-          flag_n[FlagSynced] = 1'b1;
-          flag_n[FlagResync] = 1'b0;
-          flag_n[FlagHint] = 1'b1;
-          flag_n[FlagWait] = 1'b0;
-        end
-
-        // unsynced windows hold no reserved space
-        if (restart_hit) begin
-          flag_n = {FlagW{1'b0}};
-          main_n[RSF_SEQ_W+:RSF_SEQ_W] = main_word[0+:RSF_SEQ_W];
-        end
-      end
-
-      rsf_preg #(
-          .WIDTH(ReqW)
-      ) u_req (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (lat),
-          .en   (1'b1),
-          .d    (req_n),
-          .q    (req_q[w*ReqW+:ReqW]),
-          .err  (errs[0])
-      );
-
-      rsf_preg #(
-          .WIDTH(MainW + FlagW)
-      ) u_main (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (lat),
-          .en   (1'b1),
-          .d    ({flag_n, main_n}),
-          .q    ({flag_q[w*FlagW+:FlagW], main_q[w*MainW+:MainW]}),
-          .err  (errs[1])
-      );
-
-      rsf_preg #(
-          .WIDTH(RSF_SEQ_W)
-      ) u_sent (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (lat),
-          .en   (1'b1),
-          .d    (sent_n),
-          .q    (sent_q[w*RSF_SEQ_W+:RSF_SEQ_W]),
-          .err  (errs[2])
-      );
-
-      assign win_err[w] = |errs;
-
-      // outputs
-      assign crd_win_limit[w*RSF_SEQ_W+:RSF_SEQ_W] = main_word[0+:RSF_SEQ_W];
-      assign crd_win_synced[w] = flag_word[FlagSynced];
-      assign crd_win_src_next[w*RSF_SEQ_W+:RSF_SEQ_W] = req_word[0+:RSF_SEQ_W];
-      assign win_qend[w*RSF_SEQ_W+:RSF_SEQ_W] = req_word[RSF_SEQ_W+:RSF_SEQ_W];
-      assign win_end[w*RSF_SEQ_W+:RSF_SEQ_W] = req_word[2*RSF_SEQ_W+:RSF_SEQ_W];
-      assign win_freed[w*RSF_SEQ_W+:RSF_SEQ_W] = main_word[RSF_SEQ_W+:RSF_SEQ_W];
-      assign win_sent_limit[w*RSF_SEQ_W+:RSF_SEQ_W] = sent_q[w*RSF_SEQ_W+:RSF_SEQ_W];
-      assign win_deficit[w*DeficitW+:DeficitW] = main_word[2*RSF_SEQ_W+:DeficitW];
-      assign win_epoch[w*RSF_EPOCH_W+:RSF_EPOCH_W] = flag_word[FlagResync] ?
-          req_word[3*RSF_SEQ_W+RSF_EPOCH_W+:RSF_EPOCH_W] : main_word[MainW-1-:RSF_EPOCH_W];
-      assign win_resync[w] = flag_word[FlagResync];
-      assign sync_pend[w] = flag_word[FlagPend];
-      assign win_active[w] = flag_word[FlagSynced] && !flag_word[FlagPend];
-      assign win_ready[w] = win_active[w] && flag_word[FlagHint] && !flag_word[FlagWait];
+  always @* begin
+    sync_hold_d = sync_hold_q;
+    if (rob_sync_ack_valid) begin
+      sync_hold_d = {(1 + RSF_WIN_W + ResW) {1'b0}};
     end
-  endgenerate
-
-  // message triggers per peer
-  generate
-    for (w = 0; w < RSF_NUM_EP; w = w + 1) begin : g_trigger
-      assign dst_trigger[w] = (req_valid && (req_peer == w[RSF_EP_W-1:0]) && (|lane_resync_set)) ||
-                              (sync_apply && (sync_win[RSF_WIN_W-1:RSF_CLASS_W] == w[RSF_EP_W-1:0])) ||
-                              (|reclaim_peer[w*RSF_NUM_CLASSES+:RSF_NUM_CLASSES]);
+    if (s2_valid && (do_apply || do_drop)) begin
+      sync_hold_d = {1'b1, s2_idx, held[ResW-1:0]};
     end
-  endgenerate
+    if (clear) begin
+      sync_hold_d = {(1 + RSF_WIN_W + ResW) {1'b0}};
+    end
+  end
 
-  assign dst_parity_err = (|win_err) | sync_arb_err | sync_s1_err | sweep_err | sweep_arb_err | reserved_err;
-  assign dst_tvec_err = (|lane_cmp_err) | (|sweep_cmp_err) | (|defer_cmp_err);
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + ResW)
+  ) u_sync_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (sync_hold_d),
+      .q    (sync_hold_q),
+      .err  (reg_err[12])
+  );
+
+  assign used = {1'b0, reserved_q} + (sync_busy ? {1'b0, sync_hold_q[ResW-1:0]} : {(ResW + 1) {1'b0}}) +
+                {{(ResW + 1 - RSF_HELD_W) {1'b0}}, rob_drain_cells};
+  assign space = RSF_ROB_CELLS[ResW:0] - {{(ResW + 1 - RSF_PART_W) {1'b0}}, csr_sched_part};
+  assign room = (space > used) ? space[ResW-1:0] - used[ResW-1:0] : {ResW{1'b0}};
+
+  // sync toward rob
+  assign sync_out_d = {
+    s2_valid && (do_apply || do_drop),
+    s2_idx,
+    do_apply ? sync_next : cur_limit,
+    cur_rob_epoch + 1'b1
+  };
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + RSF_SEQ_W + RSF_EPOCH_W)
+  ) u_sync_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (sync_out_d),
+      .q    (sync_out_q),
+      .err  (reg_err[13])
+  );
+
+  assign crd_sync_valid = sync_out_q[RSF_WIN_W+RSF_SEQ_W+RSF_EPOCH_W];
+  assign crd_sync_win = sync_out_q[RSF_SEQ_W+RSF_EPOCH_W+:RSF_WIN_W];
+  assign crd_sync_seq = sync_out_q[RSF_EPOCH_W+:RSF_SEQ_W];
+  assign crd_sync_epoch = sync_out_q[RSF_EPOCH_W-1:0];
+
+  // scheduler feedback, straight from the compute stage
+  assign push_valid = s2_push;
+  assign push_win = s2_idx;
+  assign visit_done = s2_valid && (s2_op == OpVisit);
+  assign visit_gc = s2_gc;
+  assign visit_blocked = visit_demand && (visit_cells == {GrantW{1'b0}});
+  assign grant_cells = visit_cells;
+  assign completion = visit_completion;
+  assign starve_see = visit_starve;
+
+  // write-back stage and the two words already written
+  assign s3_d = {s2_valid, s2_idx, s2_new};
+
+  rsf_preg #(
+      .WIDTH(3 * HistW + 2)
+  ) u_hist (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({s2_valid, s2_upd, s3_d, s3_q, w1_q}),
+      .q    ({s3_side_q, s3_q, w1_q, w2_q}),
+      .err  (reg_err[14])
+  );
+
+  assign s3_write = s3_q[HistW-1];
+  assign s3_idx   = s3_q[WordW+:RSF_WIN_W];
+  assign s3_word  = s3_q[WordW-1:0];
+
+  rsf_secded_enc u_grant_enc (
+      .data ({{(64 - GrantWordW) {1'b0}}, s3_word[GrantWordW-1:0]}),
+      .lat  (lat),
+      .check(grant_check)
+  );
+
+  rsf_secded_enc u_req_enc (
+      .data ({{(64 - ReqWordW) {1'b0}}, s3_word[WordW-1:GrantWordW]}),
+      .lat  (lat),
+      .check(req_check)
+  );
+
+  // window update toward rob, from the write-back flops
+  assign crd_win_upd_valid = s3_side_q[0];
+  assign crd_win_upd_win = s3_idx;
+  assign crd_win_upd_limit = s3_word[LimitLo+:RSF_SEQ_W];
+  assign crd_win_upd_src_next = s3_word[NextLo+:RSF_SEQ_W];
+  assign crd_win_upd_synced = s3_word[SyncedBit];
+
+  // grant lane of the written word
+  assign s3_lane = {
+    s3_word[SyncedBit] || s3_word[ResyncBit],
+    s3_word[ResyncBit],
+    s3_word[ResyncBit] ? s3_word[ResyncEpochLo+:RSF_EPOCH_W] : s3_word[EpochLo+:RSF_EPOCH_W],
+    s3_word[LimitLo+:RSF_SEQ_W]
+  };
+
+  rsf_secded_enc u_lane_enc (
+      .data ({{(64 - GntW) {1'b0}}, s3_lane}),
+      .lat  (lat),
+      .check(s3_lane_check)
+  );
+
+  rsf_ram_2p #(
+      .DEPTH (RSF_NUM_WIN),
+      .WIDTH (GntW + 8),
+      .ADDR_W(RSF_WIN_W)
+  ) u_lanes (
+      .clk    (clk),
+      .a_en   (s3_side_q[1]),
+      .a_we   (1'b1),
+      .a_addr (s3_idx),
+      .a_wdata({s3_lane_check, s3_lane}),
+      .a_rdata(unused_lanes_a),
+      .b_en   (tx_rd_en),
+      .b_we   (1'b0),
+      .b_addr (tx_rd_addr),
+      .b_wdata({(GntW + 8) {1'b0}}),
+      .b_rdata(tx_raw)
+  );
+
+  rsf_secded_dec u_lane_dec (
+      .data      ({{(64 - GntW) {1'b0}}, tx_raw[GntW-1:0]}),
+      .check     (tx_raw[GntW+:8]),
+      .data_out  (tx_fixed),
+      .err_single(tx_single),
+      .err_double(tx_double)
+  );
+
+  assign tx_rd_data = tx_fixed[GntW-1:0];
+  assign unused_tx_pad = tx_fixed[63:GntW];
+
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_tx_ecc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({tx_check_q && tx_single, tx_check_q && tx_double}),
+      .q    (tx_ecc_q),
+      .err  (reg_err[15])
+  );
+
+  // message trigger and resync event: {trigger, peer, resync}
+  assign event_d = {s2_trigger, s2_idx[RSF_WIN_W-1:RSF_CLASS_W], s2_resync};
+
+  rsf_preg #(
+      .WIDTH(RSF_EP_W + 2)
+  ) u_event (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (event_d),
+      .q    (event_q),
+      .err  (parity_event_err)
+  );
+
+
+  assign trigger_valid = event_q[RSF_EP_W+1];
+  assign trigger_peer = event_q[1+:RSF_EP_W];
+  assign resync_evt = event_q[0];
+
+  assign parity_err = (|reg_err) | parity_event_err;
+  assign tvec_err = |cmp_err;
+  assign ecc1_err = ecc_q[1] || tx_ecc_q[1];
+  assign ecc2_err = ecc_q[0] || tx_ecc_q[0];
 
 endmodule

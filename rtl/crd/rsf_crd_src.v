@@ -1,10 +1,10 @@
-// Source side of the credit protocol, one flow per VOQ.
-// Each flow keeps its next sequence number and the credit it holds
-// (limit - next_seq), so eligibility is a plain magnitude compare. Grants
-// from a control cell arrive as four class lanes for one peer and are
-// checked against the flow's limit on a checked comparator per lane. A
-// resync or a peer restart lets the packet in progress finish, then drops
-// the credit, advances the epoch and starts the sync again.
+// Source side of the credit protocol, one flow word per VOQ in a table.
+// A four-stage pipeline serves one request per cycle: the request is
+// registered, the word is read, decoded and registered, the new word is
+// computed with forwarding from the three words still on their way into the
+// RAM, and then written back with the request lane of the flow. A packet go
+// from spr always wins the arbiter, so its answer comes exactly four cycles
+// after the request.
 module rsf_crd_src (
     clk,
     rst_n,
@@ -13,27 +13,35 @@ module rsf_crd_src (
     run,
     clear,
     csr_class_mode,
-    ing_voq_cells,
-    ing_voq_head_len,
-    spr_sent_valid,
-    spr_sent_voq,
-    gnt_valid,
-    gnt_peer,
-    gnt_lane_valid,
-    gnt_lane_resync,
-    gnt_lane_epoch,
-    gnt_lane_limit,
-    restart_valid,
-    restart_peer,
+    ing_voq_upd_valid,
+    ing_voq_upd_voq,
+    ing_voq_upd_cells,
+    ing_voq_upd_head_len,
+    ing_voq_upd_head_sched,
+    ing_voq_upd_head_new,
+    ing_voq_nonempty,
+    spr_go_valid,
+    spr_go_voq,
+    crd_go_done,
+    crd_go_ok,
+    crd_go_seq,
+    crd_go_len,
     crd_voq_elig,
-    crd_voq_next_seq,
-    src_req_valid,
-    src_req_sync,
-    src_req_epoch,
-    src_req_end,
-    src_trigger,
-    src_parity_err,
-    src_tvec_err
+    lane_valid,
+    lane_peer,
+    lane_bits,
+    lane_done,
+    unsync_mask,
+    tx_rd_en,
+    tx_rd_addr,
+    tx_rd_data,
+    trigger_valid,
+    trigger_peer,
+    ing_overflow,
+    parity_err,
+    tvec_err,
+    ecc1_err,
+    ecc2_err
 );
 
   // The shared include files hold constants for every unit.
@@ -42,6 +50,39 @@ module rsf_crd_src (
   `include "rsf_cell.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Flow word
+  localparam integer LimitLo = 0;
+  localparam integer NextLo = 12;
+  localparam integer EpochLo = 24;
+  localparam integer SyncedBit = 27;
+  localparam integer BacklogLo = 28;
+  localparam integer HeadLenLo = 40;
+  localparam integer HeadSchedBit = 46;
+  localparam integer WordW = 47;
+  localparam integer RamW = WordW + 8;
+
+  // Grant lane: {valid, resync, epoch, limit}
+  localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
+
+  // Request lane: {credit, sync, epoch, backlog, next, end}
+  localparam integer ReqW = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+  localparam integer TxRamW = ReqW + 8;
+
+  // VOQ update: {head_new, head_sched, head_len, cells}
+  localparam integer IngW = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam integer ArgW = IngW;
+
+  localparam [2:0] OpInit = 3'd0;
+  localparam [2:0] OpGo = 3'd1;
+  localparam [2:0] OpIng = 3'd2;
+  localparam [2:0] OpGrant = 3'd3;
+  localparam [2:0] OpUnsync = 3'd4;
+  localparam [2:0] OpClear = 3'd5;
+  localparam [2:0] OpRefresh = 3'd6;
+
+  // request: {valid, op, index, argument}
+  localparam integer ReqStageW = 1 + 3 + RSF_VOQ_W + ArgW;
+
   input wire clk;
   input wire rst_n;
   input wire lat;
@@ -49,262 +90,668 @@ module rsf_crd_src (
   input wire run;
   input wire clear;
   input wire [RSF_NUM_CLASSES*RSF_MODE_W-1:0] csr_class_mode;
-  input wire [RSF_NUM_VOQ*RSF_VOQ_CNT_W-1:0] ing_voq_cells;
-  input wire [RSF_NUM_VOQ*RSF_SIZE_W-1:0] ing_voq_head_len;
-  input wire spr_sent_valid;
-  input wire [RSF_VOQ_W-1:0] spr_sent_voq;
-  input wire gnt_valid;
-  input wire [RSF_EP_W-1:0] gnt_peer;
-  input wire [RSF_NUM_CLASSES-1:0] gnt_lane_valid;
-  input wire [RSF_NUM_CLASSES-1:0] gnt_lane_resync;
-  input wire [RSF_NUM_CLASSES*RSF_EPOCH_W-1:0] gnt_lane_epoch;
-  input wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] gnt_lane_limit;
-  input wire restart_valid;
-  input wire [RSF_EP_W-1:0] restart_peer;
+  input wire ing_voq_upd_valid;
+  input wire [RSF_VOQ_W-1:0] ing_voq_upd_voq;
+  input wire [RSF_VOQ_CNT_W-1:0] ing_voq_upd_cells;
+  input wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
+  input wire ing_voq_upd_head_sched;
+  input wire ing_voq_upd_head_new;
+  input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
+  input wire spr_go_valid;
+  input wire [RSF_VOQ_W-1:0] spr_go_voq;
+  output wire crd_go_done;
+  output wire crd_go_ok;
+  output wire [RSF_SEQ_W-1:0] crd_go_seq;
+  output wire [RSF_SIZE_W-1:0] crd_go_len;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
-  output wire [RSF_NUM_VOQ*RSF_SEQ_W-1:0] crd_voq_next_seq;
-  output wire [RSF_NUM_VOQ-1:0] src_req_valid;
-  output wire [RSF_NUM_VOQ-1:0] src_req_sync;
-  output wire [RSF_NUM_VOQ*RSF_EPOCH_W-1:0] src_req_epoch;
-  output wire [RSF_NUM_VOQ*RSF_SEQ_W-1:0] src_req_end;
-  output wire [RSF_NUM_VOQ-1:0] src_trigger;
-  output wire src_parity_err;
-  output wire src_tvec_err;
+  input wire lane_valid;
+  input wire [RSF_EP_W-1:0] lane_peer;
+  input wire [RSF_NUM_CLASSES*GntW-1:0] lane_bits;
+  output wire lane_done;
+  input wire [RSF_NUM_EP-1:0] unsync_mask;
+  input wire tx_rd_en;
+  input wire [RSF_VOQ_W-1:0] tx_rd_addr;
+  output wire [ReqW-1:0] tx_rd_data;
+  output wire trigger_valid;
+  output wire [RSF_EP_W-1:0] trigger_peer;
+  output wire ing_overflow;
+  output wire parity_err;
+  output wire tvec_err;
+  output wire ecc1_err;
+  output wire ecc2_err;
 
-  // Flow word: {next_seq, credit, epoch, synced, drain, remaining}
-  localparam integer RemainLo = 0;
-  localparam integer DrainBit = RSF_SIZE_W;
-  localparam integer SyncedBit = RSF_SIZE_W + 1;
-  localparam integer EpochLo = RSF_SIZE_W + 2;
-  localparam integer CreditLo = EpochLo + RSF_EPOCH_W;
-  localparam integer NextLo = CreditLo + RSF_SEQ_W;
-  localparam integer FlowW = NextLo + RSF_SEQ_W;
+  // Arbiter
+  wire                            ing_empty;
+  wire                            ing_full;
+  wire [                IngW-1:0] ing_head;
+  wire [           RSF_VOQ_W-1:0] ing_voq;
+  wire [                     3:0] unused_ing_count;
+  wire                            ing_pop;
+  wire [                     7:0] scan_q;
+  reg  [                     7:0] scan_d;
+  wire                            scan_active;
+  wire                            scan_init;
+  wire [           RSF_VOQ_W-1:0] scan_idx;
+  wire                            clear_q;
+  wire [  RSF_EP_W+RSF_CLASS_W:0] unsync_q;
+  reg  [  RSF_EP_W+RSF_CLASS_W:0] unsync_d;
+  wire [          RSF_NUM_EP-1:0] unsync_pend_q;
+  reg  [          RSF_NUM_EP-1:0] unsync_pend_d;
+  reg  [            RSF_EP_W-1:0] unsync_pick;
+  wire [   RSF_NUM_CLASSES+1-1:0] lane_q;
+  reg  [   RSF_NUM_CLASSES+1-1:0] lane_d;
+  reg  [         RSF_CLASS_W-1:0] lane_pick;
+  wire [           RSF_VOQ_W-1:0] refresh_q;
+  reg                             take_go;
+  reg                             take_scan;
+  reg                             take_ing;
+  reg                             take_unsync;
+  reg                             take_lane;
+  reg                             take_refresh;
+  reg  [           ReqStageW-1:0] s0_d;
 
-  // Edge flags per flow: {want_sync, busy, stuck}
-  localparam integer EdgeW = 3;
+  // Pipeline
+  wire [           ReqStageW-1:0] s0_q;
+  wire [           ReqStageW-1:0] s1_q;
+  wire [           ReqStageW-1:0] s2_q;
+  wire [                RamW-1:0] ram_rdata;
+  wire [                    63:0] ram_fixed;
+  wire                            ram_single;
+  wire                            ram_double;
+  wire [               WordW-1:0] s2_word_q;
+  wire                            s1_check;
+  wire [                     1:0] ecc_q;
 
-  wire [        RSF_NUM_VOQ*FlowW-1:0] flow_q;
-  wire [        RSF_NUM_VOQ*FlowW-1:0] flow_d;
-  wire [        RSF_NUM_VOQ*EdgeW-1:0] edge_q;
-  wire [        RSF_NUM_VOQ*EdgeW-1:0] edge_d;
-  wire [              RSF_NUM_VOQ-1:0] elig_d;
-  wire [              RSF_NUM_VOQ-1:0] flow_err;
-  wire                                 edge_err;
-  wire                                 elig_err;
+  // Compute
+  wire                            s2_valid;
+  wire [                     2:0] s2_op;
+  wire [           RSF_VOQ_W-1:0] s2_idx;
+  wire [                ArgW-1:0] s2_arg;
+  reg  [               WordW-1:0] s2_cur;
+  reg  [               WordW-1:0] s2_new;
+  wire [           RSF_SEQ_W-1:0] cur_limit;
+  wire [           RSF_SEQ_W-1:0] cur_next;
+  wire [         RSF_EPOCH_W-1:0] cur_epoch;
+  wire                            cur_synced;
+  wire [       RSF_VOQ_CNT_W-1:0] cur_backlog;
+  wire [          RSF_SIZE_W-1:0] cur_head_len;
+  wire                            cur_head_sched;
+  wire [          RSF_MODE_W-1:0] s2_mode;
+  wire                            s2_credit;
+  wire [           RSF_SEQ_W-1:0] credit_diff;
+  wire                            credit_behind;
+  wire                            covers;
+  wire [                GntW-1:0] gnt;
+  wire                            gnt_valid;
+  wire                            gnt_resync;
+  wire [         RSF_EPOCH_W-1:0] gnt_epoch;
+  wire [           RSF_SEQ_W-1:0] gnt_limit;
+  wire                            gnt_epoch_match;
+  wire                            gnt_behind;
+  wire                            fresh;
+  reg                             fresh_n;
+  reg                             go_ok;
+  reg                             s2_trigger;
+  reg                             s2_write;
+  wire [         RSF_NUM_VOQ-1:0] fresh_q;
+  wire [         RSF_NUM_VOQ-1:0] fresh_d;
+  wire [1+RSF_SEQ_W+RSF_SIZE_W:0] go_q;
+  wire [1+RSF_SEQ_W+RSF_SIZE_W:0] go_d;
 
-  // Grant lanes
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] lane_diff;
-  wire [          RSF_NUM_CLASSES-1:0] lane_behind;
-  wire [          RSF_NUM_CLASSES-1:0] lane_epoch_match;
-  wire [          RSF_NUM_CLASSES-1:0] lane_cmp_err;
+  // Write-back and forwarding, {write, index, word}
+  localparam integer HistW = 1 + RSF_VOQ_W + WordW;
+  wire [      HistW-1:0] s3_q;
+  wire [      HistW-1:0] w1_q;
+  wire [      HistW-1:0] w2_q;
+  wire [      HistW-1:0] s3_d;
+  wire                   s3_valid_q;
+  wire                   s3_write;
+  wire [  RSF_VOQ_W-1:0] s3_idx;
+  wire [      WordW-1:0] s3_word;
+  wire [            7:0] s3_check;
+  wire [  RSF_SEQ_W-1:0] s3_diff;
+  wire                   s3_behind;
+  wire                   s3_covers;
+  wire                   s3_fresh;
+  wire                   s3_credit;
+  wire [       ReqW-1:0] s3_lane;
+  wire [            7:0] s3_lane_check;
+  wire [RSF_NUM_VOQ-1:0] elig_q;
+  wire [RSF_NUM_VOQ-1:0] elig_d;
+  wire                   s3_stuck;
+  wire [     RSF_EP_W:0] trigger_q;
+  wire [     RSF_EP_W:0] trigger_d;
 
-  genvar c;
+  // Request lanes read by the message block
+  wire [     TxRamW-1:0] tx_raw;
+  wire [           63:0] tx_fixed;
+  wire                   tx_single;
+  wire                   tx_double;
+  wire                   tx_check_q;
+
+  wire [           10:0] reg_err;
+  wire                   parity_go_err;
+  wire                   parity_hist_err;
+  wire                   parity_elig_err;
+  wire                   parity_trigger_err;
+  wire [            1:0] tx_ecc_q;
+  wire [            2:0] cmp_err;
+
+  // Comparator outputs we do not need at this site
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   unused_credit_equal;
+  wire                   unused_gnt_equal;
+  wire [  RSF_SEQ_W-1:0] unused_gnt_diff;
+  wire                   unused_elig_equal;
+  wire [            2:0] unused_tv_done;
+  wire [     63-WordW:0] unused_ram_pad;
+  wire [      63-ReqW:0] unused_tx_pad;
+  wire [       RamW-1:0] unused_table_b;
+  wire [     TxRamW-1:0] unused_lanes_a;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar v;
 
-  generate
-    for (c = 0; c < RSF_NUM_CLASSES; c = c + 1) begin : g_lane
-      wire [  RSF_VOQ_W-1:0] lane_flow;
-      wire [  RSF_SEQ_W-1:0] lane_next;
-      wire [  RSF_SEQ_W-1:0] lane_credit;
-      wire [RSF_EPOCH_W-1:0] lane_epoch;
-      wire [  RSF_SEQ_W-1:0] lane_limit_now;
-      wire [  RSF_SEQ_W-1:0] unused_equal_diff;
-      wire                   unused_equal;
-      wire                   unused_done;
+  // VOQ updates wait here while a go or a scan holds the pipeline
+  rsf_fifo #(
+      .WIDTH(IngW + RSF_VOQ_W),
+      .DEPTH(8),
+      .CNT_W(4)
+  ) u_ing_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .push(ing_voq_upd_valid),
+      .wdata({
+        ing_voq_upd_head_new,
+        ing_voq_upd_head_sched,
+        ing_voq_upd_head_len,
+        ing_voq_upd_cells,
+        ing_voq_upd_voq
+      }),
+      .pop(ing_pop),
+      .rdata({ing_head, ing_voq}),
+      .full(ing_full),
+      .empty(ing_empty),
+      .count(unused_ing_count),
+      .err(reg_err[0])
+  );
 
-      assign lane_flow = {gnt_peer, c[RSF_CLASS_W-1:0]};
-      assign lane_next = flow_q[lane_flow*FlowW+NextLo+:RSF_SEQ_W];
-      assign lane_credit = flow_q[lane_flow*FlowW+CreditLo+:RSF_SEQ_W];
-      assign lane_epoch = flow_q[lane_flow*FlowW+EpochLo+:RSF_EPOCH_W];
-      assign lane_limit_now = lane_next + lane_credit;
-      assign lane_epoch_match[c] = (lane_epoch == gnt_lane_epoch[c*RSF_EPOCH_W+:RSF_EPOCH_W]);
-
-      rsf_seqcmp_chk u_grant_cmp (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .lat       (lat),
-          .use_valid (gnt_valid & gnt_lane_valid[c]),
-          .a         (gnt_lane_limit[c*RSF_SEQ_W+:RSF_SEQ_W]),
-          .b         (lane_limit_now),
-          .diff      (lane_diff[c*RSF_SEQ_W+:RSF_SEQ_W]),
-          .a_behind_b(lane_behind[c]),
-          .equal     (unused_equal),
-          .tv_req    (tv_req),
-          .err       (lane_cmp_err[c]),
-          .tv_done   (unused_done)
-      );
-    end
-
-    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_flow
-      localparam integer Class = v % RSF_NUM_CLASSES;
-      localparam integer Peer = v / RSF_NUM_CLASSES;
-
-      wire [      FlowW-1:0] word;
-      wire [  RSF_SEQ_W-1:0] next_seq;
-      wire [  RSF_SEQ_W-1:0] credit;
-      wire [RSF_EPOCH_W-1:0] epoch;
-      wire                   synced;
-      wire                   drain;
-      wire [ RSF_SIZE_W-1:0] remaining;
-      wire [ RSF_MODE_W-1:0] mode;
-      wire [ RSF_SIZE_W-1:0] head_len;
-      wire                   cells_any;
-      wire                   credit_mode;
-      wire                   in_packet;
-      wire                   sent;
-      wire                   lane_hit;
-      wire                   restart_hit;
-      wire                   credit_ok;
-      wire                   stuck;
-      wire                   want_sync;
-      reg  [  RSF_SEQ_W-1:0] credit_n;
-      reg  [RSF_EPOCH_W-1:0] epoch_n;
-      reg                    synced_n;
-      reg                    drain_n;
-      reg  [ RSF_SIZE_W-1:0] remaining_n;
-      reg  [  RSF_SEQ_W-1:0] end_seq;
-
-      assign word = flow_q[v*FlowW+:FlowW];
-      assign next_seq = word[NextLo+:RSF_SEQ_W];
-      assign credit = word[CreditLo+:RSF_SEQ_W];
-      assign epoch = word[EpochLo+:RSF_EPOCH_W];
-      assign synced = word[SyncedBit];
-      assign drain = word[DrainBit];
-      assign remaining = word[RemainLo+:RSF_SIZE_W];
-
-      assign mode = csr_class_mode[Class*RSF_MODE_W+:RSF_MODE_W];
-      assign head_len = ing_voq_head_len[v*RSF_SIZE_W+:RSF_SIZE_W];
-      assign cells_any = |ing_voq_cells[v*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
-      assign credit_mode = (mode == RSF_MODE_GC) || (mode == RSF_MODE_BE);
-      assign in_packet = |remaining;
-      assign sent = spr_sent_valid && (spr_sent_voq == v[RSF_VOQ_W-1:0]);
-      // Grants that reach us during the quiet period were sent to our previous
-      // life, so we ignore them.
-      assign lane_hit = run && gnt_valid && gnt_lane_valid[Class] &&
-                        (gnt_peer == Peer[RSF_EP_W-1:0]);
-      assign restart_hit = restart_valid && (restart_peer == Peer[RSF_EP_W-1:0]);
-
-      // credit covers the head packet
-      assign credit_ok = !credit[RSF_SEQ_W-1] &&
-                         (credit[RSF_SEQ_W-2:0] >= {{(RSF_SEQ_W - 1 - RSF_SIZE_W) {1'b0}}, head_len});
-
-      always @* begin
-        credit_n    = credit;
-        epoch_n     = epoch;
-        synced_n    = synced;
-        drain_n     = drain;
-        remaining_n = remaining;
-
-        // packet tracking
-        if (sent) begin
-          remaining_n = in_packet ? remaining - 1'b1 : head_len - 1'b1;
-        end
-
-        // grant lane
-        if (lane_hit && !drain) begin
-          if (synced) begin
-            if (gnt_lane_resync[Class] && lane_epoch_match[Class]) begin
-              synced_n = 1'b0;
-              drain_n  = 1'b1;
-            end else if (lane_epoch_match[Class] && !lane_behind[Class]) begin
-              credit_n = credit + lane_diff[Class*RSF_SEQ_W+:RSF_SEQ_W];
-            end
-          end else if (lane_epoch_match[Class] && !gnt_lane_resync[Class]) begin
-            synced_n = 1'b1;
-            credit_n = credit + lane_diff[Class*RSF_SEQ_W+:RSF_SEQ_W];
-          end
-        end
-
-        // A cell sent while unsynchronized means spr had already picked the
-        // packet when the flow lost its sync, so we let it finish and sync again.
-        if (restart_hit || (!synced && !drain && sent)) begin
-          synced_n = 1'b0;
-          drain_n  = 1'b1;
-        end
-
-        // drain done, limit = next_seq
-        if (drain && !in_packet && !sent && !restart_hit) begin
-          synced_n = 1'b0;
-          drain_n  = 1'b0;
-          credit_n = {RSF_SEQ_W{1'b0}};
-          epoch_n  = epoch + 1'b1;
-        end
-
-        credit_n = credit_n - {{(RSF_SEQ_W - 1) {1'b0}}, sent};
-
-        // spr finishes a packet across a disable, so we keep counting it
-        if (clear) begin
-          credit_n = {RSF_SEQ_W{1'b0}};
-          synced_n = 1'b0;
-          drain_n  = |remaining_n;
-          if (synced && !in_packet) begin
-            epoch_n = epoch + 1'b1;
-          end
-        end
-      end
-
-      assign flow_d[v*FlowW+:FlowW] = {
-        next_seq + {{(RSF_SEQ_W - 1) {1'b0}}, sent},
-        credit_n,
-        epoch_n,
-        synced_n,
-        drain_n,
-        remaining_n
-      };
-
-      // eligibility and message triggers
-      assign elig_d[v] = run && credit_mode && synced && !drain && !in_packet && cells_any &&
-                         credit_ok;
-      assign stuck = run && credit_mode && synced && !drain && !in_packet && cells_any &&
-                     !credit_ok;
-      assign want_sync = run && credit_mode && !synced && !drain;
-      assign edge_d[v*EdgeW+:EdgeW] = {want_sync, cells_any, stuck};
-      assign src_trigger[v] = (want_sync && !edge_q[v*EdgeW+2]) ||
-                              (cells_any && !edge_q[v*EdgeW+1]) ||
-                              (stuck && !edge_q[v*EdgeW]);
-
-      // request fields
-      always @* begin
-        if (in_packet) begin
-          end_seq = next_seq + {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, remaining};
-        end else if (cells_any) begin
-          end_seq = next_seq + {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, head_len};
-        end else begin
-          end_seq = next_seq;
-        end
-      end
-
-      assign src_req_valid[v] = credit_mode && !drain;
-      assign src_req_sync[v] = !synced;
-      assign src_req_epoch[v*RSF_EPOCH_W+:RSF_EPOCH_W] = epoch;
-      assign src_req_end[v*RSF_SEQ_W+:RSF_SEQ_W] = end_seq;
-      assign crd_voq_next_seq[v*RSF_SEQ_W+:RSF_SEQ_W] = next_seq;
-
-      rsf_preg #(
-          .WIDTH(FlowW)
-      ) u_flow (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (lat),
-          .en   (1'b1),
-          .d    (flow_d[v*FlowW+:FlowW]),
-          .q    (flow_q[v*FlowW+:FlowW]),
-          .err  (flow_err[v])
-      );
-    end
-  endgenerate
+  assign ing_overflow = ing_voq_upd_valid && ing_full;
+  // scan: {active, init, index}
+  assign scan_active = scan_q[7];
+  assign scan_init = scan_q[6];
+  assign scan_idx = scan_q[5:0];
 
   rsf_preg #(
-      .WIDTH(RSF_NUM_VOQ * EdgeW)
-  ) u_edge (
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_clear (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (edge_d),
-      .q    (edge_q),
-      .err  (edge_err)
+      .d    (clear),
+      .q    (clear_q),
+      .err  (reg_err[2])
   );
+
+  always @* begin
+    scan_d = scan_q;
+    if (clear && !clear_q) begin
+      scan_d = {1'b1, scan_init && scan_active, 6'd0};
+    end else if (take_scan) begin
+      scan_d[5:0] = scan_idx + 1'b1;
+      if (scan_idx == {RSF_VOQ_W{1'b1}}) begin
+        scan_d[7:6] = 2'b00;
+      end
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH      (8),
+      .RESET_VALUE(8'b1100_0000)
+  ) u_scan (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (scan_d),
+      .q    (scan_q),
+      .err  (reg_err[3])
+  );
+
+  // peers to unsync, lowest index first
+  always @* begin : p_unsync_pick
+    integer k;
+    unsync_pick = {RSF_EP_W{1'b0}};
+    for (k = RSF_NUM_EP - 1; k >= 0; k = k - 1) begin
+      if (unsync_pend_q[k]) begin
+        unsync_pick = k[RSF_EP_W-1:0];
+      end
+    end
+  end
+
+  always @* begin
+    unsync_pend_d = unsync_pend_q;
+    unsync_d = unsync_q;
+    if (take_unsync) begin
+      unsync_d[RSF_CLASS_W-1:0] = unsync_q[RSF_CLASS_W-1:0] + 1'b1;
+      if (unsync_q[RSF_CLASS_W-1:0] == {RSF_CLASS_W{1'b1}}) begin
+        unsync_d[RSF_EP_W+RSF_CLASS_W] = 1'b0;
+      end
+    end else if (!unsync_q[RSF_EP_W+RSF_CLASS_W] && (|unsync_pend_q)) begin
+      unsync_d = {1'b1, unsync_pick, {RSF_CLASS_W{1'b0}}};
+      unsync_pend_d[unsync_pick] = 1'b0;
+    end
+    unsync_pend_d = unsync_pend_d | unsync_mask;
+    if (clear) begin
+      unsync_pend_d = {RSF_NUM_EP{1'b0}};
+      unsync_d = {(RSF_EP_W + RSF_CLASS_W + 1) {1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_EP + RSF_EP_W + RSF_CLASS_W + 1)
+  ) u_unsync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({unsync_pend_d, unsync_d}),
+      .q    ({unsync_pend_q, unsync_q}),
+      .err  (reg_err[4])
+  );
+
+  // grant lanes of the queued control cell: {loaded, lanes left}
+  always @* begin : p_lane_pick
+    integer k;
+    lane_pick = {RSF_CLASS_W{1'b0}};
+    for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
+      if (lane_q[k]) begin
+        lane_pick = k[RSF_CLASS_W-1:0];
+      end
+    end
+  end
+
+  always @* begin : p_lane
+    integer k;
+    lane_d = lane_q;
+    if (!lane_q[RSF_NUM_CLASSES] && lane_valid) begin
+      lane_d[RSF_NUM_CLASSES] = 1'b1;
+      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+        lane_d[k] = lane_bits[k*GntW+GntW-1];
+      end
+    end else if (lane_done) begin
+      lane_d = {(RSF_NUM_CLASSES + 1) {1'b0}};
+    end else if (take_lane) begin
+      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+        if (lane_pick == k[RSF_CLASS_W-1:0]) begin
+          lane_d[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign lane_done = lane_q[RSF_NUM_CLASSES] && !(|lane_q[RSF_NUM_CLASSES-1:0]);
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_CLASSES + 1)
+  ) u_lane (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (lane_d),
+      .q    (lane_q),
+      .err  (reg_err[5])
+  );
+
+  // arbiter, the go first so that its answer has a fixed latency
+  always @* begin
+    take_go = spr_go_valid;
+    take_scan = !take_go && scan_active;
+    take_ing = !take_go && !take_scan && !ing_empty;
+    take_unsync = !take_go && !take_scan && !take_ing && unsync_q[RSF_EP_W+RSF_CLASS_W];
+    take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
+                   lane_q[RSF_NUM_CLASSES] && (|lane_q[RSF_NUM_CLASSES-1:0]);
+    take_refresh = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
+    s0_d = {ReqStageW{1'b0}};
+    if (take_go) begin
+      s0_d = {1'b1, OpGo, spr_go_voq, {ArgW{1'b0}}};
+    end else if (take_scan) begin
+      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
+    end else if (take_ing) begin
+      s0_d = {1'b1, OpIng, ing_voq, ing_head};
+    end else if (take_unsync) begin
+      s0_d = {1'b1, OpUnsync, unsync_q[RSF_EP_W+RSF_CLASS_W-1:0], {ArgW{1'b0}}};
+    end else if (take_lane) begin
+      s0_d = {
+        1'b1, OpGrant, lane_peer, lane_pick, {(ArgW - GntW) {1'b0}}, lane_bits[lane_pick*GntW+:GntW]
+      };
+    end else begin
+      s0_d = {1'b1, OpRefresh, refresh_q, {ArgW{1'b0}}};
+    end
+  end
+
+  assign ing_pop = take_ing;
+
+  rsf_preg #(
+      .WIDTH(RSF_VOQ_W)
+  ) u_refresh (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (take_refresh),
+      .d    (refresh_q + 1'b1),
+      .q    (refresh_q),
+      .err  (reg_err[6])
+  );
+
+  // request stages
+  rsf_preg #(
+      .WIDTH(3 * ReqStageW)
+  ) u_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({s0_d, s0_q, s1_q}),
+      .q    ({s0_q, s1_q, s2_q}),
+      .err  (reg_err[7])
+  );
+
+  // flow table
+  rsf_ram_2p #(
+      .DEPTH (RSF_NUM_VOQ),
+      .WIDTH (RamW),
+      .ADDR_W(RSF_VOQ_W)
+  ) u_table (
+      .clk    (clk),
+      .a_en   (s0_q[ReqStageW-1]),
+      .a_we   (1'b0),
+      .a_addr (s0_q[ArgW+:RSF_VOQ_W]),
+      .a_wdata({RamW{1'b0}}),
+      .a_rdata(ram_rdata),
+      .b_en   (s3_write),
+      .b_we   (1'b1),
+      .b_addr (s3_idx),
+      .b_wdata({s3_check, s3_word}),
+      .b_rdata(unused_table_b)
+  );
+
+  // The check is decoded straight from the RAM output into the flag flops.
+  rsf_secded_dec u_dec (
+      .data      ({{(64 - WordW) {1'b0}}, ram_rdata[WordW-1:0]}),
+      .check     (ram_rdata[RamW-1:WordW]),
+      .data_out  (ram_fixed),
+      .err_single(ram_single),
+      .err_double(ram_double)
+  );
+
+  assign unused_ram_pad = ram_fixed[63:WordW];
+  // Words are not checked until the scan after reset has written them all.
+  assign s1_check = s1_q[ReqStageW-1] && (s1_q[ReqStageW-2-:3] != OpInit) &&
+                    !(scan_active && scan_init);
+
+  rsf_preg #(
+      .WIDTH(WordW)
+  ) u_word (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (ram_fixed[WordW-1:0]),
+      .q    (s2_word_q),
+      .err  (reg_err[8])
+  );
+
+  rsf_preg #(
+      .WIDTH(3)
+  ) u_ecc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({tx_rd_en, s1_check && ram_single, s1_check && ram_double}),
+      .q    ({tx_check_q, ecc_q}),
+      .err  (reg_err[9])
+  );
+
+  // forwarding, newest first
+  assign s2_valid = s2_q[ReqStageW-1];
+  assign s2_op = s2_q[ReqStageW-2-:3];
+  assign s2_idx = s2_q[ArgW+:RSF_VOQ_W];
+  assign s2_arg = s2_q[ArgW-1:0];
+
+  always @* begin
+    if (s2_op == OpInit) begin
+      s2_cur = {WordW{1'b0}};
+    end else if (s3_q[HistW-1] && (s3_q[WordW+:RSF_VOQ_W] == s2_idx)) begin
+      s2_cur = s3_q[WordW-1:0];
+    end else if (w1_q[HistW-1] && (w1_q[WordW+:RSF_VOQ_W] == s2_idx)) begin
+      s2_cur = w1_q[WordW-1:0];
+    end else if (w2_q[HistW-1] && (w2_q[WordW+:RSF_VOQ_W] == s2_idx)) begin
+      s2_cur = w2_q[WordW-1:0];
+    end else begin
+      s2_cur = s2_word_q;
+    end
+  end
+
+  assign cur_limit = s2_cur[LimitLo+:RSF_SEQ_W];
+  assign cur_next = s2_cur[NextLo+:RSF_SEQ_W];
+  assign cur_epoch = s2_cur[EpochLo+:RSF_EPOCH_W];
+  assign cur_synced = s2_cur[SyncedBit];
+  assign cur_backlog = s2_cur[BacklogLo+:RSF_VOQ_CNT_W];
+  assign cur_head_len = s2_cur[HeadLenLo+:RSF_SIZE_W];
+  assign cur_head_sched = s2_cur[HeadSchedBit];
+  assign s2_mode = csr_class_mode[s2_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W];
+  assign s2_credit = (s2_mode == RSF_MODE_GC) || (s2_mode == RSF_MODE_BE);
+  assign fresh = fresh_q[s2_idx];
+
+  // credit left against the head packet
+  rsf_seqcmp_chk u_credit_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && (s2_op == OpGo)),
+      .a         (cur_limit),
+      .b         (cur_next),
+      .diff      (credit_diff),
+      .a_behind_b(credit_behind),
+      .equal     (unused_credit_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[0]),
+      .tv_done   (unused_tv_done[0])
+  );
+
+  assign covers = !credit_behind &&
+                  (credit_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, cur_head_len});
+
+  // grant lane against the limit held
+  assign gnt = s2_arg[GntW-1:0];
+  assign gnt_valid = gnt[GntW-1];
+  assign gnt_resync = gnt[GntW-2];
+  assign gnt_epoch = gnt[RSF_SEQ_W+:RSF_EPOCH_W];
+  assign gnt_limit = gnt[RSF_SEQ_W-1:0];
+  assign gnt_epoch_match = (gnt_epoch == cur_epoch);
+
+  rsf_seqcmp_chk u_grant_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && (s2_op == OpGrant)),
+      .a         (gnt_limit),
+      .b         (cur_limit),
+      .diff      (unused_gnt_diff),
+      .a_behind_b(gnt_behind),
+      .equal     (unused_gnt_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[1]),
+      .tv_done   (unused_tv_done[1])
+  );
+
+  // new flow word
+  always @* begin
+    s2_new     = s2_cur;
+    fresh_n    = fresh;
+    go_ok      = 1'b0;
+    s2_trigger = 1'b0;
+    s2_write   = s2_valid;
+    case (s2_op)
+      OpInit: begin
+        fresh_n = 1'b0;
+      end
+      OpGo: begin
+        go_ok = run && s2_credit && cur_synced && fresh && (cur_head_len != {RSF_SIZE_W{1'b0}}) &&
+                !cur_head_sched && covers;
+        if (go_ok) begin
+          s2_new[NextLo+:RSF_SEQ_W] = cur_next + {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, cur_head_len};
+          fresh_n = 1'b0;
+        end
+        s2_write = s2_valid && go_ok;
+      end
+      OpIng: begin
+        s2_new[BacklogLo+:RSF_VOQ_CNT_W] = s2_arg[0+:RSF_VOQ_CNT_W];
+        s2_new[HeadLenLo+:RSF_SIZE_W] = s2_arg[RSF_VOQ_CNT_W+:RSF_SIZE_W];
+        s2_new[HeadSchedBit] = s2_arg[RSF_VOQ_CNT_W+RSF_SIZE_W];
+        if (s2_arg[IngW-1]) begin
+          fresh_n = 1'b1;
+        end
+        s2_trigger = (cur_backlog == {RSF_VOQ_CNT_W{1'b0}}) &&
+                     (s2_arg[0+:RSF_VOQ_CNT_W] != {RSF_VOQ_CNT_W{1'b0}});
+      end
+      OpGrant: begin
+        // Grants that reach us during the quiet period were sent to our
+        // previous life, so we ignore them.
+        if (run && s2_credit && gnt_valid && gnt_epoch_match) begin
+          if (gnt_resync) begin
+            if (cur_synced) begin
+              s2_new[SyncedBit] = 1'b0;
+              s2_new[EpochLo+:RSF_EPOCH_W] = cur_epoch + 1'b1;
+              s2_new[LimitLo+:RSF_SEQ_W] = cur_next;
+              s2_trigger = 1'b1;
+            end
+          end else if (!cur_synced) begin
+            s2_new[SyncedBit] = 1'b1;
+            s2_new[LimitLo+:RSF_SEQ_W] = gnt_limit;
+          end else if (!gnt_behind) begin
+            s2_new[LimitLo+:RSF_SEQ_W] = gnt_limit;
+          end
+        end
+      end
+      OpUnsync, OpClear: begin
+        if (cur_synced) begin
+          s2_new[SyncedBit] = 1'b0;
+          s2_new[EpochLo+:RSF_EPOCH_W] = cur_epoch + 1'b1;
+          s2_new[LimitLo+:RSF_SEQ_W] = cur_next;
+          s2_trigger = (s2_op == OpUnsync);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  generate
+    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_fresh
+      assign fresh_d[v] = (s2_valid && (s2_idx == v[RSF_VOQ_W-1:0])) ? fresh_n : fresh_q[v];
+    end
+  endgenerate
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_VOQ)
+  ) u_fresh (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (fresh_d),
+      .q    (fresh_q),
+      .err  (reg_err[10])
+  );
+
+  // go answer: {done, ok, seq, len}
+  assign go_d = {s2_valid && (s2_op == OpGo), go_ok, cur_next, cur_head_len};
+
+  rsf_preg #(
+      .WIDTH(2 + RSF_SEQ_W + RSF_SIZE_W)
+  ) u_go (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (go_d),
+      .q    (go_q),
+      .err  (parity_go_err)
+  );
+
+
+  assign crd_go_done = go_q[1+RSF_SEQ_W+RSF_SIZE_W];
+  assign crd_go_ok = go_q[RSF_SEQ_W+RSF_SIZE_W];
+  assign crd_go_seq = go_q[RSF_SIZE_W+:RSF_SEQ_W];
+  assign crd_go_len = go_q[RSF_SIZE_W-1:0];
+
+  // write-back stage and the two words already written
+  assign s3_d = {s2_write, s2_idx, s2_new};
+
+  rsf_preg #(
+      .WIDTH(3 * HistW + 1)
+  ) u_hist (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({s2_valid, s3_d, s3_q, w1_q}),
+      .q    ({s3_valid_q, s3_q, w1_q, w2_q}),
+      .err  (parity_hist_err)
+  );
+
+
+  assign s3_write = s3_q[HistW-1];
+  assign s3_idx   = s3_q[WordW+:RSF_VOQ_W];
+  assign s3_word  = s3_q[WordW-1:0];
+
+  rsf_secded_enc u_enc (
+      .data ({{(64 - WordW) {1'b0}}, s3_word}),
+      .lat  (lat),
+      .check(s3_check)
+  );
+
+  // eligibility hint and request lane of the written word
+  rsf_seqcmp_chk u_elig_cmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s3_valid_q),
+      .a         (s3_word[LimitLo+:RSF_SEQ_W]),
+      .b         (s3_word[NextLo+:RSF_SEQ_W]),
+      .diff      (s3_diff),
+      .a_behind_b(s3_behind),
+      .equal     (unused_elig_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[2]),
+      .tv_done   (unused_tv_done[2])
+  );
+
+  assign s3_covers = !s3_behind &&
+      (s3_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_word[HeadLenLo+:RSF_SIZE_W]});
+  assign s3_fresh = fresh_q[s3_idx];
+  assign s3_credit =
+      (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC) ||
+      (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_BE);
+  assign s3_stuck = s3_valid_q && run && s3_credit && s3_word[SyncedBit] && s3_fresh &&
+                    (s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && !s3_covers;
+
+  generate
+    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_elig
+      assign elig_d[v] = (s3_valid_q && (s3_idx == v[RSF_VOQ_W-1:0])) ?
+          (run && s3_credit && s3_word[SyncedBit] && s3_fresh && !s3_word[HeadSchedBit] &&
+           (s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && s3_covers &&
+           ing_voq_nonempty[v]) :
+          (elig_q[v] && run && ing_voq_nonempty[v]);
+    end
+  endgenerate
 
   rsf_preg #(
       .WIDTH(RSF_NUM_VOQ)
@@ -314,11 +761,97 @@ module rsf_crd_src (
       .lat  (lat),
       .en   (1'b1),
       .d    (elig_d),
-      .q    (crd_voq_elig),
-      .err  (elig_err)
+      .q    (elig_q),
+      .err  (parity_elig_err)
   );
 
-  assign src_parity_err = (|flow_err) | edge_err | elig_err;
-  assign src_tvec_err   = |lane_cmp_err;
+
+  assign crd_voq_elig = elig_q;
+
+  assign s3_lane = {
+    s3_credit,
+    !s3_word[SyncedBit],
+    s3_word[EpochLo+:RSF_EPOCH_W],
+    s3_word[BacklogLo+:RSF_VOQ_CNT_W],
+    s3_word[NextLo+:RSF_SEQ_W],
+    s3_word[NextLo+:RSF_SEQ_W] +
+        (s3_fresh ? {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_word[HeadLenLo+:RSF_SIZE_W]} :
+                    {RSF_SEQ_W{1'b0}})
+  };
+
+  rsf_secded_enc u_lane_enc (
+      .data ({{(64 - ReqW) {1'b0}}, s3_lane}),
+      .lat  (lat),
+      .check(s3_lane_check)
+  );
+
+  rsf_ram_2p #(
+      .DEPTH (RSF_NUM_VOQ),
+      .WIDTH (TxRamW),
+      .ADDR_W(RSF_VOQ_W)
+  ) u_lanes (
+      .clk    (clk),
+      .a_en   (s3_valid_q),
+      .a_we   (1'b1),
+      .a_addr (s3_idx),
+      .a_wdata({s3_lane_check, s3_lane}),
+      .a_rdata(unused_lanes_a),
+      .b_en   (tx_rd_en),
+      .b_we   (1'b0),
+      .b_addr (tx_rd_addr),
+      .b_wdata({TxRamW{1'b0}}),
+      .b_rdata(tx_raw)
+  );
+
+  rsf_secded_dec u_lane_dec (
+      .data      ({{(64 - ReqW) {1'b0}}, tx_raw[ReqW-1:0]}),
+      .check     (tx_raw[TxRamW-1:ReqW]),
+      .data_out  (tx_fixed),
+      .err_single(tx_single),
+      .err_double(tx_double)
+  );
+
+  assign tx_rd_data = tx_fixed[ReqW-1:0];
+  assign unused_tx_pad = tx_fixed[63:ReqW];
+
+  // message triggers, one peer per cycle
+  assign trigger_d = {
+    (s2_valid && s2_trigger) || s3_stuck,
+    (s2_valid && s2_trigger) ? s2_idx[RSF_VOQ_W-1:RSF_CLASS_W] : s3_idx[RSF_VOQ_W-1:RSF_CLASS_W]
+  };
+
+  rsf_preg #(
+      .WIDTH(RSF_EP_W + 1)
+  ) u_trigger (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (trigger_d),
+      .q    (trigger_q),
+      .err  (parity_trigger_err)
+  );
+
+
+  assign trigger_valid = trigger_q[RSF_EP_W];
+  assign trigger_peer = trigger_q[RSF_EP_W-1:0];
+
+  assign parity_err = (|reg_err) | parity_go_err | parity_hist_err | parity_elig_err |
+                      parity_trigger_err;
+  assign tvec_err = |cmp_err;
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_tx_ecc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({tx_check_q && tx_single, tx_check_q && tx_double}),
+      .q    (tx_ecc_q),
+      .err  (reg_err[1])
+  );
+
+  assign ecc1_err = ecc_q[1] || tx_ecc_q[1];
+  assign ecc2_err = ecc_q[0] || tx_ecc_q[0];
 
 endmodule

@@ -2,6 +2,7 @@
 -f dv/sva/lib_sva.f
 rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_dst.v
+rtl/crd/rsf_crd_grant.v
 rtl/crd/rsf_crd_msg.v
 rtl/crd/rsf_crd_sched.v
 rtl/crd/rsf_crd_src.v
