@@ -26,7 +26,11 @@ rtl/cal/rsf_cal.v
 // rob
 rtl/rob/rsf_rob.v
 rtl/rob/rsf_rob_free.v
-rtl/rob/rsf_rob_win.v
+rtl/rob/rsf_rob_tab.v
+rtl/rob/rsf_rob_ocode.v
+rtl/rob/rsf_rob_loss.v
+rtl/rob/rsf_rob_wpipe.v
+rtl/rob/rsf_rob_rel.v
 
 // rsm
 rtl/rsm/rsf_rsm.v

@@ -1,9 +1,9 @@
-// Resequencer for the credit classes.
-// An arriving cell is checked against its window and written to the cell
-// memory, with its metadata, while the reorder table maps (window, seq mod
-// 64) to its address. A window whose expected cell is present releases it to
-// rsf_rsm in order, a window stuck on a gap past the timeout skips ahead, and
-// a sync from rsf_crd flushes what the window holds.
+// Resequencer for the credit classes and release of scheduled cells.
+// A credit cell waits in the input stage while its window decides on it in
+// rsf_rob_wpipe, and an accepted cell goes to the cell memory and metadata
+// with its address in the reorder table. Releases, skips and sync flushes
+// leave through one queue toward rsf_rsm after a metadata check. Scheduled
+// cells are admitted by rsf_rob_rel and read back at their release time.
 module rsf_rob (
     input  wire         clk,
     input  wire         rst_n,
@@ -13,18 +13,37 @@ module rsf_rob (
     input  wire [ 12:0] csr_delay,
     input  wire [ 47:0] cal_time,
     input  wire         cal_locked,
+    input  wire         cal_sf_start,
     input  wire         spr_rx_valid,
     input  wire [  1:0] spr_rx_plane,
     input  wire [ 63:0] spr_rx_hdr,
     input  wire [511:0] spr_rx_data,
     output wire         rob_rx_ready,
-    input  wire [767:0] crd_win_limit,
-    input  wire [ 63:0] crd_win_synced,
-    input  wire [767:0] crd_win_src_next,
-    input  wire         crd_win_sync_valid,
-    input  wire [  5:0] crd_win_sync_win,
-    input  wire [ 11:0] crd_win_sync_seq,
-    output wire [767:0] rob_win_freed,
+    input  wire         spr_stamp_valid,
+    input  wire [  3:0] spr_stamp_src,
+    input  wire [  1:0] spr_stamp_plane,
+    input  wire [ 23:0] spr_stamp_ts,
+    input  wire [  3:0] spr_plane_up,
+    input  wire         crd_peer_upd_valid,
+    input  wire [  3:0] crd_peer_upd_peer,
+    input  wire [  3:0] crd_peer_upd_rx_mask,
+    input  wire [  3:0] crd_peer_upd_tx_mask,
+    input  wire         crd_win_upd_valid,
+    input  wire [  5:0] crd_win_upd_win,
+    input  wire [ 11:0] crd_win_upd_limit,
+    input  wire [ 11:0] crd_win_upd_src_next,
+    input  wire         crd_win_upd_synced,
+    input  wire         crd_sync_valid,
+    input  wire [  5:0] crd_sync_win,
+    input  wire [ 11:0] crd_sync_seq,
+    input  wire [  2:0] crd_sync_epoch,
+    output wire         rob_sync_ack_valid,
+    output wire [  5:0] rob_sync_ack_win,
+    output wire         rob_free_valid,
+    output wire [  5:0] rob_free_win,
+    output wire [ 11:0] rob_free_seq,
+    output wire [  2:0] rob_free_epoch,
+    output wire [  9:0] rob_drain_cells,
     output wire         rob_rel_valid,
     output wire [  5:0] rob_rel_win,
     output wire [  8:0] rob_rel_addr,
@@ -32,8 +51,8 @@ module rsf_rob (
     output wire         rob_rel_eop,
     output wire [  5:0] rob_rel_size,
     output wire         rob_rel_null,
-    output wire         rob_rel_sched,
     output wire         rob_rel_flush,
+    output wire [  2:0] rob_rel_epoch,
     input  wire         rsm_rel_ready,
     input  wire         rsm_rd_valid,
     input  wire [  8:0] rsm_rd_addr,
@@ -44,6 +63,16 @@ module rsf_rob (
     input  wire         rsm_free_valid,
     input  wire [  8:0] rsm_free_addr,
     input  wire [  5:0] rsm_free_win,
+    input  wire [  2:0] rsm_free_epoch,
+    output wire         rob_sched_valid,
+    output wire [  3:0] rob_sched_src,
+    output wire [  1:0] rob_sched_class,
+    output wire [ 11:0] rob_sched_seq,
+    output wire         rob_sched_sop,
+    output wire         rob_sched_eop,
+    output wire [  5:0] rob_sched_size,
+    output wire         rob_sched_uncorr,
+    output wire [511:0] rob_sched_data,
     output wire [ 10:0] rob_drop_evt,
     output wire         rob_ecc_corr_evt,
     output wire [  6:0] rob_chk,
@@ -61,21 +90,9 @@ module rsf_rob (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer OffsetW = 6;
-  localparam integer SkipW = 7;
-  localparam [RSF_ROB_AW-1:0] OneSkip = 1;
-  localparam integer WaitW = 11;
-  localparam integer WaitShift = 6;
-  localparam integer ScanW = RSF_WIN_W + 1;
   localparam integer CheckW = RSF_ECC_LANES * 8;
-  localparam integer SecdedW = 64;
-  localparam integer SecdedCheckW = 8;
-  localparam integer OrderW = 16;
-  localparam integer DescDepth = 4;
-  localparam integer DescCntW = 3;
-  localparam integer NumCmp = 5;
-  localparam [WaitW-1:0] WaitRound = (1 << WaitShift) - 1;
-  localparam [RSF_SEQ_W-1:0] WindowSize = RSF_WINDOW[RSF_SEQ_W-1:0];
-  localparam [DescCntW-1:0] DescLimit = DescDepth[DescCntW-1:0];
+  localparam integer DrainW = RSF_HELD_W;
+  localparam [2:0] KindArr = 3'd3;
 
   // Metadata word, a shortened (64,56) code of the (72,64) SECDED
   localparam integer MetaDataW = 56;
@@ -85,162 +102,229 @@ module rsf_rob (
   localparam integer MetaEop = 19;
   localparam integer MetaSizeLo = 20;
   localparam integer MetaSched = 26;
-  localparam integer MetaRelLo = 27;
-  localparam integer MetaRelW = 20;
-  localparam integer MetaNextLo = 47;
+  localparam integer MetaTsLo = 27;
+  localparam integer MetaUsedW = 51;
 
-  // Release descriptor {win, addr, sop, eop, size, null, sched, flush}
-  localparam integer DescW = RSF_WIN_W + RSF_ROB_AW + RSF_SIZE_W + 5;
+  // Reorder table entry {spare, check, address}
+  localparam integer OrderW = 16;
+  localparam integer OrderCheckW = 5;
+
+  // Queue entry toward the metadata check {kind, win, seq, epoch, addr, ok}
+  localparam [1:0] EntryRel = 2'd0;
+  localparam [1:0] EntryNull = 2'd1;
+  localparam [1:0] EntryFlush = 2'd2;
+  localparam integer EntryW = 2 + RSF_WIN_W + RSF_SEQ_W + RSF_EPOCH_W + RSF_ROB_AW + 1;
+  localparam integer QueueDepth = 8;
+  localparam integer QueueCntW = 4;
+
+  // Release descriptor {win, addr, sop, eop, size, null, flush, epoch}
+  localparam integer DescW = RSF_WIN_W + RSF_ROB_AW + RSF_SIZE_W + 4 + RSF_EPOCH_W;
+  localparam integer DescDepth = 8;
+  localparam integer DescCntW = 4;
+  localparam integer DescLast = DescDepth - 1;
+  localparam [4:0] DescBudget = DescLast[4:0];
 
   // Input stage
-  wire                              s1_valid_q;
-  wire                              s1_valid_d;
-  reg  [          RSF_HDR_BITS-1:0] s1_hdr_q;
-  reg  [         RSF_CELL_BITS-1:0] s1_data_q;
-  wire                              rx_take;
-  wire [             RSF_WIN_W-1:0] s1_win;
-  wire [             RSF_SEQ_W-1:0] s1_seq;
-  wire [             RSF_SEQ_W-1:0] s1_expected;
-  wire [             RSF_SEQ_W-1:0] s1_freed;
-  wire [             RSF_SEQ_W-1:0] s1_limit;
-  wire [            RSF_WINDOW-1:0] s1_row;
-  wire                              s1_synced;
-  wire                              s1_pend;
-  wire                              s1_check;
-  wire                              s1_stuck_q;
-  wire                              s1_stuck_err;
-  wire                              s1_sched;
-  wire [             RSF_SEQ_W-1:0] seq_expected_diff;
-  wire [             RSF_SEQ_W-1:0] limit_expected_diff;
-  wire [             RSF_SEQ_W-1:0] seq_freed_diff;
-  wire                              s1_in_range;
-  wire                              s1_dup;
-  wire                              s1_drop_sched;
-  wire                              s1_drop_unsynced;
-  wire                              s1_drop_window;
-  wire                              s1_drop_dup;
-  wire                              s1_accept;
-  wire                              s1_write_go;
-  wire                              s1_done;
-  wire                              s1_wait_q;
-  wire                              s1_wait_err;
+  wire                         x0_valid;
+  wire                         x0_issued;
+  reg  [     RSF_HDR_BITS-1:0] x0_hdr;
+  reg  [    RSF_CELL_BITS-1:0] x0_data;
+  reg  [      RSF_PLANE_W-1:0] x0_plane;
+  wire                         rx_take;
+  wire                         x0_done;
+  wire [        RSF_WIN_W-1:0] x0_win;
+  wire [        RSF_SEQ_W-1:0] x0_seq;
+  wire [         RSF_TS_W-1:0] x0_ts;
+  wire                         x0_sched;
+  wire                         x0_blocked;
+  wire                         arr_valid;
+  wire                         arr_take;
+  wire                         in_err;
 
-  // Window state
-  wire [ RSF_NUM_WIN*RSF_SEQ_W-1:0] expected_bus;
-  wire [ RSF_NUM_WIN*RSF_SEQ_W-1:0] freed_bus;
-  wire [RSF_NUM_WIN*RSF_WINDOW-1:0] present_bus;
-  wire [     RSF_NUM_WIN*WaitW-1:0] wait_bus;
-  wire [           RSF_NUM_WIN-1:0] win_err;
-  wire [           RSF_NUM_WIN-1:0] release_req;
-  wire [           RSF_NUM_WIN-1:0] flush_pend_q;
-  reg  [           RSF_NUM_WIN-1:0] flush_pend_d;
+  // Window pipeline
+  wire                         sync_pend_q;
+  wire [        RSF_WIN_W-1:0] sync_win_q;
+  wire [        RSF_SEQ_W-1:0] sync_seq_q;
+  wire [      RSF_EPOCH_W-1:0] sync_epoch_q;
+  wire                         sync_active_q;
+  wire                         sync_take;
+  wire                         rel_allow;
+  wire [                  1:0] inflight;
+  wire                         query_valid;
+  wire [         RSF_EP_W-1:0] query_src;
+  wire [         RSF_TS_W-1:0] query_ts;
+  wire                         query_lost;
+  wire                         query_decidable;
+  wire                         s3_valid;
+  wire [                  2:0] s3_kind;
+  wire [        RSF_WIN_W-1:0] s3_win;
+  wire [        RSF_SEQ_W-1:0] s3_seq;
+  wire [      RSF_EPOCH_W-1:0] s3_epoch;
+  wire [        RSF_SEQ_W-1:0] s3_freed;
+  wire [                  3:0] s3_arr_result;
+  wire                         s3_release;
+  wire                         s3_skip;
+  wire                         s3_skip_plane;
+  wire                         s3_free_out;
+  wire                         s3_drain_dec;
+  wire [                  9:0] s3_drain_add;
+  wire [       RSF_WINDOW-1:0] s3_flush_row;
+  wire                         s3_arr;
+  wire                         s3_accept;
+  wire                         pipe_tv_err;
+  wire                         pipe_single;
+  wire                         pipe_double_q;
+  wire                         pipe_err;
 
-  // Free map
-  wire [            RSF_ROB_AW-1:0] alloc_addr;
-  wire                              alloc_any;
-  wire                              double_free;
-  wire                              free_err;
+  // Cell write
+  wire                         w_new;
+  wire                         w_req;
+  wire                         w_go;
+  wire                         w_pending_q;
+  reg  [       RSF_ROB_AW-1:0] w_addr_q;
+  wire [       RSF_ROB_AW-1:0] w_addr;
+  wire [       RSF_ROB_AW-1:0] alloc_addr;
+  wire                         alloc_any;
+  wire                         double_free;
+  wire                         free_err;
 
-  // Release pipeline
-  wire                              release_any;
-  wire                              release_go;
-  wire [             RSF_WIN_W-1:0] release_win;
-  wire [             RSF_SEQ_W-1:0] release_expected;
-  wire                              arb_err;
-  wire                              r1_valid_q;
-  reg  [             RSF_WIN_W-1:0] r1_win_q;
-  reg  [             RSF_SEQ_W-1:0] r1_seq_q;
-  wire                              r2_valid_q;
-  reg  [             RSF_WIN_W-1:0] r2_win_q;
-  reg  [             RSF_SEQ_W-1:0] r2_seq_q;
-  reg  [            RSF_ROB_AW-1:0] r2_addr_q;
-  reg                               r2_order_ok_q;
-  wire                              r1_order_ok;
-  wire [             MetaDataW-1:0] meta_wdata;
-  wire [          SecdedCheckW-1:0] meta_wcheck;
-  wire [               SecdedW-1:0] meta_rdata;
-  wire [               SecdedW-1:0] meta_fixed;
-  wire                              meta_single;
-  wire                              meta_double;
-  wire                              meta_bad;
-  wire                              release_equal;
-  wire                              r2_match;
-  wire                              r2_ok;
-
-  // Gap scanner
-  wire [                 ScanW-1:0] scan_q;
-  wire [                 ScanW-1:0] scan_d;
-  wire                              scan_active;
-  wire [             RSF_WIN_W-1:0] scan_win;
-  wire [             RSF_SEQ_W-1:0] scan_expected;
-  wire [            RSF_WINDOW-1:0] scan_row;
-  wire [                 WaitW-1:0] scan_wait;
-  wire [             RSF_SEQ_W-1:0] source_diff;
-  wire                              source_behind;
-  wire                              source_equal;
-  wire                              scan_head;
-  wire                              scan_any;
-  wire                              waiting;
-  wire [                 WaitW-1:0] wait_limit;
-  wire [               RSF_TMO_W:0] wait_round;
-  wire                              skip_go;
-  wire [            RSF_WINDOW-1:0] scan_ahead;
-  wire [            RSF_WINDOW-1:0] scan_pick;
-  wire [               OffsetW-1:0] scan_pick_idx;
-  wire [               OffsetW-1:0] skip_dist;
-  wire [             RSF_SEQ_W-1:0] skip_count;
-
-  // Flush engine
-  wire [             RSF_FSM_W-1:0] flush_state_q;
-  reg  [             RSF_FSM_W-1:0] flush_state_d;
-  wire [             RSF_WIN_W-1:0] flush_win_q;
-  wire [             RSF_WIN_W-1:0] flush_pick;
-  wire [            RSF_WINDOW-1:0] flush_row;
-  wire [               OffsetW-1:0] flush_bit;
-  reg                               flush_idle;
-  reg                               flush_start;
-  reg                               flush_issue;
-  reg                               flush_done;
-  reg                               flush_fsm_err;
-  wire                              flush_read_q;
-  wire                              win_flush_err;
-  wire                              flush_read_err;
-
-  // Descriptor queue
-  reg  [                 DescW-1:0] desc_wdata;
-  wire [                 DescW-1:0] desc_rdata;
-  wire                              desc_push;
-  wire                              desc_pop;
-  wire                              skip_credit;
-  wire                              desc_full;
-  wire                              desc_empty;
-  wire [              DescCntW-1:0] desc_count;
-  wire                              desc_err;
-  wire [              DescCntW-1:0] desc_committed;
+  // Scheduled hooks
+  wire                         rel_arr_valid;
+  wire                         arr_ok;
+  wire [                  5:0] arr_drop;
+  wire [         RSF_TS_W-1:0] arr_rel;
+  reg  [         RSF_TS_W-1:0] enq_rel_q;
+  reg  [       RSF_ROB_AW-1:0] enq_addr_q;
+  reg  [      RSF_PLANE_W-1:0] enq_plane_q;
+  wire                         enq_valid_q;
+  wire                         sched_full_drop;
+  wire                         rel_valid;
+  wire [       RSF_ROB_AW-1:0] rel_addr;
+  wire [      RSF_PLANE_W-1:0] rel_plane_unused;
+  wire                         rel_drop;
+  wire                         rel_mismatch;
+  wire                         rel_stepped;
+  wire [                  9:0] sched_cells_unused;
+  wire                         rel_chk_parity;
+  wire                         rel_chk_relcmp;
+  wire                         rel_chk_tvec;
 
   // Cell memory
-  wire                              rd_take;
-  wire                              rd_s1_q;
-  wire                              rd_s2_q;
-  wire [                CheckW-1:0] cell_check;
-  wire [     RSF_CELL_ECC_BITS-1:0] cell_rdata;
-  reg  [     RSF_CELL_ECC_BITS-1:0] cell_raw_q;
-  wire                              cell_single;
-  wire                              cell_double;
+  wire                         rd_take;
+  wire                         rd_s1_q;
+  wire                         rd_s2_q;
+  wire                         sched_s1_q;
+  wire                         sched_s2_q;
+  wire [           CheckW-1:0] cell_check;
+  wire [RSF_CELL_ECC_BITS-1:0] cell_rdata;
+  reg  [RSF_CELL_ECC_BITS-1:0] cell_raw_q;
+  wire [    RSF_CELL_BITS-1:0] cell_fixed;
+  wire                         cell_single;
+  wire                         cell_double;
 
-  // Order table
-  wire                              order_en;
-  wire [        RSF_REORDER_AW-1:0] order_addr;
-  wire [                OrderW-1:0] order_wdata;
-  wire [                OrderW-1:0] order_rdata;
+  // Metadata
+  wire [        MetaDataW-1:0] meta_wdata;
+  wire [                  7:0] meta_wcheck;
+  wire                         meta_en;
+  wire [       RSF_ROB_AW-1:0] meta_addr;
+  wire [                 63:0] meta_rdata;
+  reg  [                 63:0] meta_raw_q;
+  wire [                 63:0] meta_fixed;
+  wire [                 63:0] meta_early_unused;
+  wire                         meta_single;
+  wire                         meta_double;
+  wire                         meta_early_single_unused;
+  wire                         meta_early_double;
+  wire                         meta_bad;
+  wire                         meta_flag_q;
 
-  wire [                NumCmp-1:0] cmp_err;
-  wire [                NumCmp-2:0] cmp_behind_unused;
-  wire [                NumCmp-3:0] cmp_equal_unused;
-  wire [                NumCmp-1:0] cmp_done_unused;
-  wire [             RSF_SEQ_W-1:0] release_diff_unused;
-  wire [           RSF_NUM_WIN-1:0] release_grant_unused;
-  wire [                       5:0] ctl_err;
+  // Reorder table
+  wire                         order_en;
+  wire                         order_we;
+  wire [   RSF_REORDER_AW-1:0] order_addr;
+  wire [           OrderW-1:0] order_wdata;
+  wire [           OrderW-1:0] order_rdata;
+  wire [      OrderCheckW-1:0] order_wcheck;
+  wire [       RSF_ROB_AW-1:0] order_fixed;
+  wire                         order_single;
+  wire                         order_double;
+  wire                         order_flag_q;
+
+  // Release queue and metadata check
+  wire                         s4_valid_q;
+  wire                         s4_null_q;
+  reg  [        RSF_WIN_W-1:0] s4_win_q;
+  reg  [        RSF_SEQ_W-1:0] s4_seq_q;
+  reg  [      RSF_EPOCH_W-1:0] s4_epoch_q;
+  wire                         queue_push;
+  reg  [           EntryW-1:0] queue_wdata;
+  wire [           EntryW-1:0] queue_head;
+  wire                         queue_pop;
+  wire                         queue_empty;
+  wire                         queue_full;
+  wire [        QueueCntW-1:0] queue_count;
+  wire                         queue_err;
+  wire                         queue_read;
+  wire                         m1_valid_q;
+  wire                         m2_valid_q;
+  reg  [           EntryW-1:0] m1_entry_q;
+  reg  [           EntryW-1:0] m2_entry_q;
+  wire [                  1:0] m2_kind;
+  wire [        RSF_WIN_W-1:0] m2_win;
+  wire [        RSF_SEQ_W-1:0] m2_seq;
+  wire [      RSF_EPOCH_W-1:0] m2_epoch;
+  wire [       RSF_ROB_AW-1:0] m2_addr;
+  wire                         m2_order_ok;
+  wire                         m2_rel;
+  wire                         release_equal;
+  wire                         m2_match;
+  wire                         m2_ok;
+  wire [        RSF_SEQ_W-1:0] release_diff_unused;
+  wire                         release_behind_unused;
+  wire                         release_done_unused;
+  wire                         release_tv_err;
+
+  // Descriptor queue
+  reg  [            DescW-1:0] desc_wdata;
+  wire [            DescW-1:0] desc_rdata;
+  wire                         desc_push;
+  wire                         desc_pop;
+  wire                         desc_full;
+  wire                         desc_empty;
+  wire [         DescCntW-1:0] desc_count;
+  wire                         desc_err;
+  wire [                  4:0] committed;
+
+  // Sync flush
+  wire [        RSF_FSM_W-1:0] flush_state_q;
+  reg  [        RSF_FSM_W-1:0] flush_state_d;
+  wire [       RSF_WINDOW-1:0] flush_row_q;
+  reg  [       RSF_WINDOW-1:0] flush_row_d;
+  wire [        RSF_WIN_W-1:0] flush_win_q;
+  wire [      RSF_EPOCH_W-1:0] flush_epoch_q;
+  wire [          OffsetW-1:0] flush_bit;
+  wire                         flush_read_q;
+  wire                         flush_free;
+  reg                          flush_issue;
+  reg                          flush_push;
+  reg                          flush_fsm_err;
+  wire                         ack_q;
+  wire [        RSF_WIN_W-1:0] ack_win_q;
+  wire [           DrainW-1:0] drain_q;
+  wire [           DrainW-1:0] drain_d;
+
+  // Loss check and events
+  wire                         loss_data;
+  wire                         loss_tv_err;
+  wire                         loss_err;
+  wire [    RSF_ROB_NDROP-1:0] drop_d;
+  wire [    RSF_ROB_NDROP-1:0] drop_q;
+  wire                         corr_d;
+  wire                         corr_q;
+  wire [                  8:0] ctl_err;
+  wire                         flush_err;
+  wire                         drain_err;
+  wire                         event_err;
 
   function automatic [OffsetW-1:0] lowest_index;
     input [RSF_WINDOW-1:0] bits;
@@ -257,140 +341,260 @@ module rsf_rob (
 
   // Input stage
   assign rx_take      = spr_rx_valid & rob_rx_ready;
-  assign rob_rx_ready = csr_enable & (~s1_valid_q | s1_done);
-  assign s1_valid_d   = rx_take | (s1_valid_q & ~s1_done);
+  assign rob_rx_ready = csr_enable & (~x0_valid | x0_done);
 
   always @(posedge clk) begin
     if (rx_take) begin
-      s1_hdr_q  <= spr_rx_hdr;
-      s1_data_q <= spr_rx_data;
+      x0_hdr   <= spr_rx_hdr;
+      x0_data  <= spr_rx_data;
+      x0_plane <= spr_rx_plane;
     end
   end
 
-  assign s1_win      = s1_hdr_q[RSF_HDR_SRC_HI:RSF_HDR_CLASS_LO];
-  assign s1_seq      = s1_hdr_q[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO];
-  assign s1_sched    = s1_hdr_q[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_SCHED;
-  assign s1_expected = expected_bus[s1_win*RSF_SEQ_W+:RSF_SEQ_W];
-  assign s1_freed    = freed_bus[s1_win*RSF_SEQ_W+:RSF_SEQ_W];
-  assign s1_limit    = crd_win_limit[s1_win*RSF_SEQ_W+:RSF_SEQ_W];
-  assign s1_row      = present_bus[s1_win*RSF_WINDOW+:RSF_WINDOW];
-  assign s1_synced   = crd_win_synced[s1_win];
-  assign s1_pend     = flush_pend_q[s1_win];
+  assign x0_win = x0_hdr[RSF_HDR_SRC_HI:RSF_HDR_CLASS_LO];
+  assign x0_seq = x0_hdr[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO];
+  assign x0_ts = x0_hdr[RSF_HDR_TS_HI:RSF_HDR_TS_LO];
+  assign x0_sched = x0_hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_SCHED;
 
-  // Acceptance, expected <= seq < limit and seq - freed < 64
-  rsf_seqcmp_chk u_cmp_seq_expected (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (sm_latent),
-      .use_valid (s1_valid_q),
-      .a         (s1_seq),
-      .b         (s1_expected),
-      .diff      (seq_expected_diff),
-      .a_behind_b(cmp_behind_unused[0]),
-      .equal     (cmp_equal_unused[0]),
-      .tv_req    (sm_tv_req),
-      .err       (cmp_err[0]),
-      .tv_done   (cmp_done_unused[0])
-  );
+  // A cell of a window under sync waits until the flush has read the old entries
+  assign x0_blocked = sync_active_q & (sync_win_q == x0_win);
+  assign arr_valid = x0_valid & ~x0_sched & ~x0_issued & ~x0_blocked & alloc_any;
 
-  rsf_seqcmp_chk u_cmp_limit_expected (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (sm_latent),
-      .use_valid (s1_valid_q),
-      .a         (s1_limit),
-      .b         (s1_expected),
-      .diff      (limit_expected_diff),
-      .a_behind_b(cmp_behind_unused[1]),
-      .equal     (cmp_equal_unused[1]),
-      .tv_req    (sm_tv_req),
-      .err       (cmp_err[1]),
-      .tv_done   (cmp_done_unused[1])
-  );
+  assign s3_arr = s3_valid & (s3_kind == KindArr);
+  assign s3_accept = s3_arr_result[3];
 
-  rsf_seqcmp_chk u_cmp_seq_freed (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (sm_latent),
-      .use_valid (s1_valid_q),
-      .a         (s1_seq),
-      .b         (s1_freed),
-      .diff      (seq_freed_diff),
-      .a_behind_b(cmp_behind_unused[2]),
-      .equal     (cmp_equal_unused[2]),
-      .tv_req    (sm_tv_req),
-      .err       (cmp_err[2]),
-      .tv_done   (cmp_done_unused[2])
-  );
-
-  assign s1_in_range = (seq_expected_diff < limit_expected_diff) && (seq_freed_diff < WindowSize);
-  assign s1_dup = s1_row[s1_seq[OffsetW-1:0]];
-  // A cell of a window that is being flushed waits, because the presence
-  // bits still belong to the cells before the sync.
-  assign s1_check = s1_valid_q & ~s1_pend;
-  assign s1_drop_sched = s1_check & s1_sched;
-  assign s1_drop_unsynced = s1_check & ~s1_sched & ~s1_synced;
-  assign s1_drop_window = s1_check & ~s1_sched & s1_synced & ~s1_in_range;
-  assign s1_drop_dup = s1_check & ~s1_sched & s1_synced & s1_in_range & s1_dup;
-  assign s1_accept = s1_check & ~s1_sched & s1_synced & s1_in_range & ~s1_dup;
-
-  // An accepted cell also waits while its window is skipped, while the
-  // memory ports serve a read or a release, or while no address is free.
-  assign s1_write_go = s1_accept & alloc_any & ~r1_valid_q & ~rd_take & ~release_go &
-                       ~(skip_go & (scan_win == s1_win));
-  assign s1_done = s1_drop_sched | s1_drop_unsynced | s1_drop_window | s1_drop_dup | s1_write_go;
+  assign x0_done    = w_go | (s3_arr & (|s3_arr_result[2:0])) | (rel_arr_valid & ~arr_ok) |
+                      sched_full_drop;
 
   rsf_preg #(
-      .WIDTH(1)
-  ) u_s1_valid (
+      .WIDTH(2)
+  ) u_x0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(sm_latent),
+      .en(1'b1),
+      .d({
+        rx_take | (x0_valid & ~x0_done),
+        ~rx_take & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result))))
+      }),
+      .q({x0_valid, x0_issued}),
+      .err(in_err)
+  );
+
+  // Sync request, held until the pipeline takes it
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + RSF_SEQ_W + RSF_EPOCH_W)
+  ) u_sync (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (s1_valid_d),
-      .q    (s1_valid_q),
+      .en   (crd_sync_valid | sync_take),
+      .d    ({crd_sync_valid, crd_sync_win, crd_sync_seq, crd_sync_epoch}),
+      .q    ({sync_pend_q, sync_win_q, sync_seq_q, sync_epoch_q}),
       .err  (ctl_err[0])
   );
 
   rsf_preg #(
       .WIDTH(1)
-  ) u_s1_stuck (
+  ) u_sync_active (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (s1_valid_q & ~s1_done & (s1_pend | ~alloc_any)),
-      .q    (s1_stuck_q),
-      .err  (s1_stuck_err)
+      .d    (sync_take | (sync_active_q & ~flush_push)),
+      .q    (sync_active_q),
+      .err  (ctl_err[1])
   );
+
+  // Releases and skips start only with room for their descriptor, one kept for a flush
+  assign committed = {1'b0, desc_count} + {1'b0, queue_count} + {3'd0, inflight} +
+                     {4'd0, s4_valid_q} + {4'd0, m1_valid_q} + {4'd0, m2_valid_q};
+  assign rel_allow = committed < DescBudget;
+
+  rsf_rob_wpipe u_pipe (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lat                 (sm_latent),
+      .csr_gap_timeout     (csr_gap_timeout),
+      .crd_win_upd_valid   (crd_win_upd_valid),
+      .crd_win_upd_win     (crd_win_upd_win),
+      .crd_win_upd_limit   (crd_win_upd_limit),
+      .crd_win_upd_src_next(crd_win_upd_src_next),
+      .crd_win_upd_synced  (crd_win_upd_synced),
+      .free_valid          (rsm_free_valid),
+      .free_win            (rsm_free_win),
+      .free_epoch          (rsm_free_epoch),
+      .sync_valid          (sync_pend_q & ~sync_active_q),
+      .sync_win            (sync_win_q),
+      .sync_seq            (sync_seq_q),
+      .sync_epoch          (sync_epoch_q),
+      .sync_take           (sync_take),
+      .arr_valid           (arr_valid),
+      .arr_win             (x0_win),
+      .arr_seq             (x0_seq),
+      .arr_ts              (x0_ts),
+      .arr_take            (arr_take),
+      .rel_allow           (rel_allow),
+      .inflight            (inflight),
+      .block_valid         (sync_active_q),
+      .block_win           (sync_win_q),
+      .w_pending           (w_pending_q),
+      .w_win               (x0_win),
+      .alloc_any           (alloc_any),
+      .query_valid         (query_valid),
+      .query_src           (query_src),
+      .query_ts            (query_ts),
+      .query_lost          (query_lost),
+      .s3_valid            (s3_valid),
+      .s3_kind             (s3_kind),
+      .s3_win              (s3_win),
+      .s3_seq              (s3_seq),
+      .s3_epoch            (s3_epoch),
+      .s3_freed            (s3_freed),
+      .s3_arr_result       (s3_arr_result),
+      .s3_release          (s3_release),
+      .s3_skip             (s3_skip),
+      .s3_skip_plane       (s3_skip_plane),
+      .s3_free_out         (s3_free_out),
+      .s3_drain_dec        (s3_drain_dec),
+      .s3_drain_add        (s3_drain_add),
+      .s3_flush_row        (s3_flush_row),
+      .tv_req              (sm_tv_req),
+      .tv_err              (pipe_tv_err),
+      .ecc_single          (pipe_single),
+      .ecc_double_q        (pipe_double_q),
+      .err                 (pipe_err)
+  );
+
+  // Stamps from data cells as they become present
+  assign loss_data = (s3_arr & (|s3_arr_result)) | rel_arr_valid | sched_full_drop;
+
+  rsf_rob_loss u_loss (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lat             (sm_latent),
+      .data_valid      (loss_data),
+      .data_src        (x0_hdr[RSF_HDR_SRC_HI:RSF_HDR_SRC_LO]),
+      .data_plane      (x0_plane),
+      .data_ts         (x0_ts),
+      .stamp_valid     (spr_stamp_valid),
+      .stamp_src       (spr_stamp_src),
+      .stamp_plane     (spr_stamp_plane),
+      .stamp_ts        (spr_stamp_ts),
+      .stamp_hold      (x0_valid),
+      .peer_upd_valid  (crd_peer_upd_valid),
+      .peer_upd_peer   (crd_peer_upd_peer),
+      .peer_upd_tx_mask(crd_peer_upd_tx_mask),
+      .plane_up        (spr_plane_up),
+      .query_valid     (query_valid),
+      .query_src       (query_src),
+      .query_ts        (query_ts),
+      .lost            (query_lost),
+      .decidable       (query_decidable),
+      .tv_req          (sm_tv_req),
+      .tv_err          (loss_tv_err),
+      .err             (loss_err)
+  );
+
+  // Scheduled admission, the memory must have a free address to ask
+  assign rel_arr_valid   = x0_valid & x0_sched & ~w_pending_q & alloc_any;
+  assign sched_full_drop = x0_valid & x0_sched & ~w_pending_q & ~alloc_any;
+
+  rsf_rob_rel u_rel (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_enable    (csr_enable),
+      .csr_delay     (csr_delay),
+      .csr_sched_part(csr_sched_part),
+      .cal_time      (cal_time),
+      .cal_locked    (cal_locked),
+      .cal_sf_start  (cal_sf_start),
+      .arr_valid     (rel_arr_valid),
+      .arr_plane     (x0_plane),
+      .arr_ts        (x0_ts),
+      .arr_ok        (arr_ok),
+      .arr_drop      (arr_drop),
+      .arr_rel       (arr_rel),
+      .enq_valid     (enq_valid_q),
+      .enq_plane     (enq_plane_q),
+      .enq_addr      (enq_addr_q),
+      .enq_rel       (enq_rel_q),
+      .rel_valid     (rel_valid),
+      .rel_addr      (rel_addr),
+      .rel_plane     (rel_plane_unused),
+      .rel_drop      (rel_drop),
+      .rel_mismatch  (rel_mismatch),
+      .rel_stepped   (rel_stepped),
+      .sched_cells   (sched_cells_unused),
+      .chk_parity    (rel_chk_parity),
+      .chk_relcmp    (rel_chk_relcmp),
+      .chk_tvec      (rel_chk_tvec),
+      .sm_latent     (sm_latent),
+      .sm_tv_req     (sm_tv_req)
+  );
+
+  // Cell write, a scheduled read of this cycle goes first
+  assign w_new  = (s3_arr & s3_accept) | (rel_arr_valid & arr_ok);
+  assign w_req  = w_new | w_pending_q;
+  assign w_go   = w_req & ~rel_valid;
+  assign w_addr = w_pending_q ? w_addr_q : alloc_addr;
 
   rsf_preg #(
-      .WIDTH(1)
-  ) u_s1_wait (
+      .WIDTH(2)
+  ) u_w (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (s1_valid_q & ~s1_done),
-      .q    (s1_wait_q),
-      .err  (s1_wait_err)
+      .d    ({w_req & ~w_go, w_go & x0_sched}),
+      .q    ({w_pending_q, enq_valid_q}),
+      .err  (ctl_err[2])
   );
 
-  // Cell memory
+  always @(posedge clk) begin
+    if (w_new) begin
+      w_addr_q <= alloc_addr;
+    end
+    if (rel_arr_valid & arr_ok) begin
+      enq_rel_q <= arr_rel;
+    end
+    if (w_go) begin
+      enq_addr_q  <= w_addr;
+      enq_plane_q <= x0_plane;
+    end
+  end
+
+  rsf_rob_free #(
+      .CELLS (RSF_ROB_CELLS),
+      .ADDR_W(RSF_ROB_AW)
+  ) u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lat        (sm_latent),
+      .alloc      (w_new),
+      .alloc_addr (alloc_addr),
+      .alloc_any  (alloc_any),
+      .free_a     (rsm_free_valid),
+      .free_a_addr(rsm_free_addr),
+      .free_b     (flush_free),
+      .free_b_addr(order_fixed),
+      .free_c     (rel_valid | rel_drop),
+      .free_c_addr(rel_addr),
+      .double_free(double_free),
+      .err        (free_err)
+  );
+
+  // Cell memory, scheduled read, then the cell write, then reads from rsf_rsm
+  assign rob_rd_ready = ~rel_valid & ~w_req;
+  assign rd_take      = rsm_rd_valid & rob_rd_ready;
+
   rsf_secded_enc_w #(
       .LANES(RSF_ECC_LANES)
   ) u_cell_enc (
-      .data (s1_data_q),
+      .data (x0_data),
       .lat  (sm_latent),
       .check(cell_check)
   );
-
-  // Reads from rsf_rsm wait while a new cell sits in the input stage, so the
-  // port decision never depends on the acceptance checks. A cell that has
-  // already waited a cycle lets reads pass, because the frees it may wait
-  // for can only come after those reads.
-  assign rob_rd_ready = ~s1_valid_q | s1_wait_q;
-  assign rd_take      = rsm_rd_valid & rob_rd_ready;
 
   rsf_ram_sp #(
       .DEPTH (RSF_ROB_CELLS),
@@ -398,15 +602,27 @@ module rsf_rob (
       .ADDR_W(RSF_ROB_AW)
   ) u_cell_ram (
       .clk  (clk),
-      .en   (s1_write_go | rd_take),
-      .we   (s1_write_go),
-      .addr (s1_write_go ? alloc_addr : rsm_rd_addr),
-      .wdata({cell_check, s1_data_q}),
+      .en   (rel_valid | w_go | rd_take),
+      .we   (w_go),
+      .addr (rel_valid ? rel_addr : w_go ? w_addr : rsm_rd_addr),
+      .wdata({cell_check, x0_data}),
       .rdata(cell_rdata)
   );
 
+  rsf_preg #(
+      .WIDTH(4)
+  ) u_rd_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({rd_s1_q, rd_take, sched_s1_q, rel_valid}),
+      .q    ({rd_s2_q, rd_s1_q, sched_s2_q, sched_s1_q}),
+      .err  (ctl_err[3])
+  );
+
   always @(posedge clk) begin
-    if (rd_s1_q) begin
+    if (rd_s1_q | sched_s1_q) begin
       cell_raw_q <= cell_rdata;
     end
   end
@@ -416,73 +632,103 @@ module rsf_rob (
   ) u_cell_dec (
       .data      (cell_raw_q[RSF_CELL_BITS-1:0]),
       .check     (cell_raw_q[RSF_CELL_ECC_BITS-1:RSF_CELL_BITS]),
-      .data_out  (rob_rd_data),
+      .data_out  (cell_fixed),
       .err_single(cell_single),
       .err_double(cell_double)
   );
 
-  rsf_preg #(
-      .WIDTH(2)
-  ) u_rd_stage (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ({rd_s1_q, rd_take}),
-      .q    ({rd_s2_q, rd_s1_q}),
-      .err  (ctl_err[1])
-  );
+  assign rob_rd_valid                       = rd_s2_q;
+  assign rob_rd_data                        = cell_fixed;
+  assign rob_rd_uncorr                      = cell_double;
+  assign rob_sched_valid                    = sched_s2_q;
+  assign rob_sched_data                     = cell_fixed;
+  assign rob_sched_uncorr                   = cell_double;
 
-  assign rob_rd_valid = rd_s2_q;
-  assign rob_rd_uncorr = cell_double;
-
-  // Metadata memory
-  assign meta_wdata[MetaSeqLo+:RSF_SEQ_W] = s1_seq;
-  assign meta_wdata[MetaWinLo+:RSF_WIN_W] = s1_win;
-  assign meta_wdata[MetaSop] = s1_hdr_q[RSF_HDR_SOP];
-  assign meta_wdata[MetaEop] = s1_hdr_q[RSF_HDR_EOP];
-  assign meta_wdata[MetaSizeLo+:RSF_SIZE_W] = s1_hdr_q[RSF_HDR_SIZE_HI:RSF_HDR_SIZE_LO];
-  assign meta_wdata[MetaSched] = 1'b0;
-  assign meta_wdata[MetaRelLo+:MetaRelW] = {MetaRelW{1'b0}};
-  assign meta_wdata[MetaNextLo+:RSF_ROB_AW] = {RSF_ROB_AW{1'b0}};
+  // Metadata, scheduled read, then the cell write, then the release check
+  assign meta_wdata[MetaSeqLo+:RSF_SEQ_W]   = x0_seq;
+  assign meta_wdata[MetaWinLo+:RSF_WIN_W]   = x0_win;
+  assign meta_wdata[MetaSop]                = x0_hdr[RSF_HDR_SOP];
+  assign meta_wdata[MetaEop]                = x0_hdr[RSF_HDR_EOP];
+  assign meta_wdata[MetaSizeLo+:RSF_SIZE_W] = x0_hdr[RSF_HDR_SIZE_HI:RSF_HDR_SIZE_LO];
+  assign meta_wdata[MetaSched]              = x0_sched;
+  assign meta_wdata[MetaTsLo+:RSF_TS_W]     = x0_ts;
+  assign meta_wdata[MetaDataW-1:MetaUsedW]  = {(MetaDataW - MetaUsedW) {1'b0}};
 
   rsf_secded_enc u_meta_enc (
-      .data ({{(SecdedW - MetaDataW) {1'b0}}, meta_wdata}),
+      .data ({8'd0, meta_wdata}),
       .lat  (sm_latent),
       .check(meta_wcheck)
   );
 
+  assign queue_read = ~queue_empty & (queue_head[EntryW-1-:2] == EntryRel) & ~rel_valid & ~w_go;
+  assign queue_pop  = ~queue_empty & ((queue_head[EntryW-1-:2] != EntryRel) | queue_read);
+  assign meta_en    = rel_valid | w_go | queue_read;
+  assign meta_addr  = rel_valid ? rel_addr : w_go ? w_addr : queue_head[1+:RSF_ROB_AW];
+
   rsf_ram_sp #(
       .DEPTH (RSF_ROB_CELLS),
-      .WIDTH (SecdedW),
+      .WIDTH (64),
       .ADDR_W(RSF_ROB_AW)
   ) u_meta_ram (
       .clk  (clk),
-      .en   (s1_write_go | r1_valid_q),
-      .we   (s1_write_go),
-      .addr (s1_write_go ? alloc_addr : order_rdata[RSF_ROB_AW-1:0]),
+      .en   (meta_en),
+      .we   (w_go),
+      .addr (meta_addr),
       .wdata({meta_wcheck, meta_wdata}),
       .rdata(meta_rdata)
   );
 
+  // uncorrectable check on the raw macro output
+  rsf_secded_dec u_meta_early (
+      .data      ({8'd0, meta_rdata[MetaDataW-1:0]}),
+      .check     (meta_rdata[63:MetaDataW]),
+      .data_out  (meta_early_unused),
+      .err_single(meta_early_single_unused),
+      .err_double(meta_early_double)
+  );
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_meta_flag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(sm_latent),
+      .en(1'b1),
+      .d    ((m1_valid_q & (m1_entry_q[EntryW-1-:2] == EntryRel) | sched_s1_q) &
+             (meta_early_double | (|meta_early_unused[63:MetaDataW]))),
+      .q(meta_flag_q),
+      .err(ctl_err[4])
+  );
+
+  always @(posedge clk) begin
+    if ((m1_valid_q & (m1_entry_q[EntryW-1-:2] == EntryRel)) | sched_s1_q) begin
+      meta_raw_q <= meta_rdata;
+    end
+  end
+
   rsf_secded_dec u_meta_dec (
-      .data      ({{(SecdedW - MetaDataW) {1'b0}}, meta_rdata[MetaDataW-1:0]}),
-      .check     (meta_rdata[SecdedW-1:MetaDataW]),
+      .data      ({8'd0, meta_raw_q[MetaDataW-1:0]}),
+      .check     (meta_raw_q[63:MetaDataW]),
       .data_out  (meta_fixed),
       .err_single(meta_single),
       .err_double(meta_double)
   );
 
-  // A correction into the padding bits means a multi-bit error
-  assign meta_bad = meta_double | (|meta_fixed[SecdedW-1:MetaDataW]);
+  assign meta_bad = meta_double | (|meta_fixed[63:MetaDataW]);
 
-  // Order table, {zero, parity, address}
-  assign order_en = s1_write_go | release_go | flush_issue;
-  assign order_addr = s1_write_go ? {s1_win, s1_seq[OffsetW-1:0]} :
-                      release_go  ? {release_win, release_expected[OffsetW-1:0]} :
-                                    {flush_win_q, flush_bit};
-  assign order_wdata = {{(OrderW - RSF_ROB_AW - 1) {1'b0}}, (^alloc_addr) ^ sm_latent, alloc_addr};
-  assign r1_order_ok = ~^order_rdata;
+  assign rob_sched_src = meta_fixed[MetaWinLo+RSF_CLASS_W+:RSF_EP_W];
+  assign rob_sched_class = meta_fixed[MetaWinLo+:RSF_CLASS_W];
+  assign rob_sched_seq = meta_fixed[MetaSeqLo+:RSF_SEQ_W];
+  assign rob_sched_sop = meta_fixed[MetaSop];
+  assign rob_sched_eop = meta_fixed[MetaEop];
+  assign rob_sched_size = meta_fixed[MetaSizeLo+:RSF_SIZE_W];
+
+  // Reorder table, written by an accepted cell, read by a release or the flush
+  assign order_en = (s3_arr & s3_accept) | s3_release | flush_issue;
+  assign order_we = s3_arr & s3_accept;
+  assign order_addr  = (s3_arr & s3_accept) | s3_release ? {s3_win, s3_seq[OffsetW-1:0]} :
+                                                           {flush_win_q, flush_bit};
+  assign order_wdata = {{(OrderW - OrderCheckW - RSF_ROB_AW) {1'b0}}, order_wcheck, alloc_addr};
 
   rsf_ram_sp #(
       .DEPTH (RSF_REORDER_ENTRIES),
@@ -491,319 +737,155 @@ module rsf_rob (
   ) u_order_ram (
       .clk  (clk),
       .en   (order_en),
-      .we   (s1_write_go),
+      .we   (order_we),
       .addr (order_addr),
       .wdata(order_wdata),
       .rdata(order_rdata)
   );
 
-  // Free map
-  rsf_rob_free #(
-      .CELLS (RSF_ROB_CELLS),
-      .ADDR_W(RSF_ROB_AW)
-  ) u_free (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lat        (sm_latent),
-      .alloc      (s1_write_go),
-      .alloc_addr (alloc_addr),
-      .alloc_any  (alloc_any),
-      .free_a     (rsm_free_valid),
-      .free_a_addr(rsm_free_addr),
-      .free_b     (flush_read_q & r1_order_ok),
-      .free_b_addr(order_rdata[RSF_ROB_AW-1:0]),
-      .double_free(double_free),
-      .err        (free_err)
-  );
-
-  // Windows
-  genvar w;
-  generate
-    for (w = 0; w < RSF_NUM_WIN; w = w + 1) begin : g_win
-      wire [RSF_SEQ_W-1:0] expected;
-      wire                 sync_hit;
-      wire [    SkipW-1:0] free_count;
-
-      assign sync_hit = crd_win_sync_valid & (crd_win_sync_win == w);
-      assign free_count = {{(SkipW - 1) {1'b0}}, rsm_free_valid & (rsm_free_win == w)} +
-                          ((skip_credit && rob_rel_win == w) ? rob_rel_addr[SkipW-1:0] : {SkipW{1'b0}});
-
-      rsf_rob_win u_win (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .lat         (sm_latent),
-          .sync        (sync_hit),
-          .sync_seq    (crd_win_sync_seq),
-          .release_cell(release_go & (release_win == w)),
-          .skip        (skip_go & (scan_win == w)),
-          .skip_count  (skip_count),
-          .free_count  (free_count),
-          .set_valid   (s1_write_go & (s1_win == w)),
-          .set_bit     (s1_seq[OffsetW-1:0]),
-          .clear_valid (flush_issue & (flush_win_q == w)),
-          .clear_bit   (flush_bit),
-          .visit       (scan_active & (scan_win == w)),
-          .waiting     (waiting),
-          .expected    (expected),
-          .freed       (freed_bus[w*RSF_SEQ_W+:RSF_SEQ_W]),
-          .present     (present_bus[w*RSF_WINDOW+:RSF_WINDOW]),
-          .wait_count  (wait_bus[w*WaitW+:WaitW]),
-          .err         (win_err[w])
-      );
-
-      assign expected_bus[w*RSF_SEQ_W+:RSF_SEQ_W] = expected;
-      assign release_req[w] = present_bus[w*RSF_WINDOW+{26'd0, expected[OffsetW-1:0]}] &
-                              ~flush_pend_q[w] & ~sync_hit;
-    end
-  endgenerate
-
-  assign rob_win_freed = freed_bus;
-
-  // Release, one window per cycle through the order table and metadata
-  rsf_rr_arb #(
-      .N    (RSF_NUM_WIN),
-      .IDX_W(RSF_WIN_W)
-  ) u_release_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .lat      (sm_latent),
-      .req      (release_req),
-      .advance  (release_go),
-      .grant    (release_grant_unused),
-      .grant_idx(release_win),
-      .any      (release_any),
-      .err      (arb_err)
-  );
-
-  assign desc_committed = desc_count + {{(DescCntW - 1) {1'b0}}, r1_valid_q} +
-                          {{(DescCntW - 1) {1'b0}}, r2_valid_q};
-  assign release_expected = expected_bus[release_win*RSF_SEQ_W+:RSF_SEQ_W];
-  // Releases yield to a new cell, but not to one that is stuck on a flush or
-  // a full memory, since only releases can end that wait.
-  assign release_go = release_any & (~s1_valid_q | s1_stuck_q) & flush_idle & ~(|flush_pend_q) & ~skip_go &
-                      (desc_committed < DescLimit);
-
-  rsf_preg #(
-      .WIDTH(2)
-  ) u_release_stage (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ({r1_valid_q, release_go}),
-      .q    ({r2_valid_q, r1_valid_q}),
-      .err  (ctl_err[2])
-  );
-
-  always @(posedge clk) begin
-    if (release_go) begin
-      r1_win_q <= release_win;
-      r1_seq_q <= release_expected;
-    end
-    if (r1_valid_q) begin
-      r2_win_q      <= r1_win_q;
-      r2_seq_q      <= r1_seq_q;
-      r2_addr_q     <= order_rdata[RSF_ROB_AW-1:0];
-      r2_order_ok_q <= r1_order_ok;
-    end
-  end
-
-  // The stored sequence number must be the expected one, or the table is corrupt
-  rsf_seqcmp_chk u_cmp_release (
-      .clk       (clk),
-      .rst_n     (rst_n),
+  rsf_rob_ocode u_order_code (
+      .enc_data  (alloc_addr),
       .lat       (sm_latent),
-      .use_valid (r2_valid_q),
-      .a         (meta_fixed[MetaSeqLo+:RSF_SEQ_W]),
-      .b         (r2_seq_q),
-      .diff      (release_diff_unused),
-      .a_behind_b(cmp_behind_unused[3]),
-      .equal     (release_equal),
-      .tv_req    (sm_tv_req),
-      .err       (cmp_err[3]),
-      .tv_done   (cmp_done_unused[3])
-  );
-
-  assign r2_match = release_equal & (meta_fixed[MetaWinLo+:RSF_WIN_W] == r2_win_q) &
-                    ~meta_fixed[MetaSched];
-  assign r2_ok = r2_order_ok_q & ~meta_bad & r2_match;
-
-  // A bad entry is never freed because its address may belong to a live
-  // cell, so the cell leaks and the fault output stops the block. The
-  // release goes out as a null descriptor of one sequence number.
-
-  // Gap scanner, one window per cycle. The idle cycle at the end of each
-  // round is where the source comparator gets to run its test vectors.
-  assign scan_active = ~scan_q[ScanW-1];
-  assign scan_d = scan_active ? scan_q + 1'b1 : {ScanW{1'b0}};
-  assign scan_win = scan_q[RSF_WIN_W-1:0];
-  assign scan_expected = expected_bus[scan_win*RSF_SEQ_W+:RSF_SEQ_W];
-  assign scan_row = present_bus[scan_win*RSF_WINDOW+:RSF_WINDOW];
-  assign scan_wait = wait_bus[scan_win*WaitW+:WaitW];
-
-  rsf_preg #(
-      .WIDTH(ScanW)
-  ) u_scan (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (scan_d),
-      .q    (scan_q),
-      .err  (ctl_err[3])
-  );
-
-  rsf_seqcmp_chk u_cmp_source (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (sm_latent),
-      .use_valid (scan_active),
-      .a         (crd_win_src_next[scan_win*RSF_SEQ_W+:RSF_SEQ_W]),
-      .b         (scan_expected),
-      .diff      (source_diff),
-      .a_behind_b(source_behind),
-      .equal     (source_equal),
-      .tv_req    (sm_tv_req),
-      .err       (cmp_err[4]),
-      .tv_done   (cmp_done_unused[4])
-  );
-
-  assign scan_head = scan_row[scan_expected[OffsetW-1:0]];
-  assign scan_any = |scan_row;
-  assign waiting = scan_active & ~flush_pend_q[scan_win] & ~scan_head &
-                   (scan_any | (crd_win_synced[scan_win] & ~source_behind & ~source_equal));
-
-  // The timeout is counted in visits of 65 cycles, rounded up
-  assign wait_round = {1'b0, csr_gap_timeout} + {{(RSF_TMO_W + 1 - WaitW) {1'b0}}, WaitRound};
-  assign wait_limit = wait_round[RSF_TMO_W:WaitShift];
-
-  assign skip_go = waiting & (scan_wait >= wait_limit) & flush_idle & ~r1_valid_q & ~r2_valid_q &
-                   ~desc_full & ~(crd_win_sync_valid & (crd_win_sync_win == scan_win));
-
-  // Skip to the next present cell, or to the source's next_seq
-  assign scan_ahead = scan_row & ({RSF_WINDOW{1'b1}} << scan_expected[OffsetW-1:0]);
-  assign scan_pick = (|scan_ahead) ? scan_ahead : scan_row;
-  assign scan_pick_idx = lowest_index(scan_pick);
-  assign skip_dist = scan_pick_idx - scan_expected[OffsetW-1:0];
-  assign skip_count = scan_any ? {{(RSF_SEQ_W - OffsetW) {1'b0}}, skip_dist} :
-                      (source_diff > WindowSize) ? WindowSize : source_diff;
-
-  // Sync flush, walks the presence bits of one window at a time
-  always @* begin
-    flush_pend_d = flush_pend_q;
-    if (flush_done) begin
-      flush_pend_d[flush_win_q] = 1'b0;
-    end
-    if (crd_win_sync_valid) begin
-      flush_pend_d[crd_win_sync_win] = 1'b1;
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_WIN)
-  ) u_flush_pend (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (flush_pend_d),
-      .q    (flush_pend_q),
-      .err  (ctl_err[4])
-  );
-
-  assign flush_pick = lowest_index(flush_pend_q);
-  assign flush_row  = present_bus[flush_win_q*RSF_WINDOW+:RSF_WINDOW];
-  assign flush_bit  = lowest_index(flush_row);
-
-  always @* begin
-    flush_state_d = flush_state_q;
-    flush_idle    = 1'b0;
-    flush_start   = 1'b0;
-    flush_issue   = 1'b0;
-    flush_done    = 1'b0;
-    flush_fsm_err = 1'b0;
-    case (flush_state_q)
-      RSF_FSM_S0: begin
-        flush_idle = 1'b1;
-        if ((|flush_pend_q) && !r1_valid_q && !r2_valid_q) begin
-          flush_start   = 1'b1;
-          flush_state_d = RSF_FSM_S1;
-        end
-      end
-      RSF_FSM_S1: begin
-        flush_issue = (|flush_row) & ~s1_write_go;
-        if (!(|flush_row) && !flush_read_q) begin
-          flush_state_d = RSF_FSM_S2;
-        end
-      end
-      RSF_FSM_S2: begin
-        if (!desc_full) begin
-          flush_done    = 1'b1;
-          flush_state_d = RSF_FSM_S0;
-        end
-      end
-      default: begin
-        flush_fsm_err = 1'b1;
-      end
-    endcase
-  end
-
-  rsf_preg #(
-      .WIDTH      (RSF_FSM_W),
-      .RESET_VALUE(RSF_FSM_S0)
-  ) u_flush_state (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (flush_state_d),
-      .q    (flush_state_q),
-      .err  (ctl_err[5])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_WIN_W)
-  ) u_flush_win (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (flush_start),
-      .d    (flush_pick),
-      .q    (flush_win_q),
-      .err  (win_flush_err)
+      .enc_check (order_wcheck),
+      .dec_data  (order_rdata[RSF_ROB_AW-1:0]),
+      .dec_check (order_rdata[RSF_ROB_AW+:OrderCheckW]),
+      .dec_fixed (order_fixed),
+      .dec_single(order_single),
+      .dec_double(order_double)
   );
 
   rsf_preg #(
       .WIDTH(1)
-  ) u_flush_read (
+  ) u_order_flag (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (flush_issue),
-      .q    (flush_read_q),
-      .err  (flush_read_err)
+      .d    ((s4_valid_q & ~s4_null_q | flush_read_q) & order_double),
+      .q    (order_flag_q),
+      .err  (ctl_err[5])
   );
 
-  // Descriptor queue toward rsf_rsm
-  assign desc_push = r2_valid_q | flush_done | skip_go;
+  // Stage 4, a release with its address, or a skip
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_s4 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({s3_release | s3_skip, s3_skip}),
+      .q    ({s4_valid_q, s4_null_q}),
+      .err  (ctl_err[6])
+  );
+
+  always @(posedge clk) begin
+    s4_win_q   <= s3_win;
+    s4_seq_q   <= s3_seq;
+    s4_epoch_q <= s3_epoch;
+  end
+
+  assign queue_push = s4_valid_q | flush_push;
 
   always @* begin
-    if (r2_valid_q) begin
+    if (s4_valid_q) begin
+      queue_wdata = {
+        s4_null_q ? EntryNull : EntryRel,
+        s4_win_q,
+        s4_seq_q,
+        s4_epoch_q,
+        order_fixed,
+        s4_null_q | ~order_double
+      };
+    end else begin
+      queue_wdata = {
+        EntryFlush, flush_win_q, {RSF_SEQ_W{1'b0}}, flush_epoch_q, {RSF_ROB_AW{1'b0}}, 1'b1
+      };
+    end
+  end
+
+  rsf_fifo #(
+      .WIDTH(EntryW),
+      .DEPTH(QueueDepth),
+      .CNT_W(QueueCntW)
+  ) u_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .push (queue_push),
+      .wdata(queue_wdata),
+      .pop  (queue_pop),
+      .rdata(queue_head),
+      .full (queue_full),
+      .empty(queue_empty),
+      .count(queue_count),
+      .err  (queue_err)
+  );
+
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_m (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({m1_valid_q, queue_pop}),
+      .q    ({m2_valid_q, m1_valid_q}),
+      .err  (ctl_err[7])
+  );
+
+  always @(posedge clk) begin
+    if (queue_pop) begin
+      m1_entry_q <= queue_head;
+    end
+    if (m1_valid_q) begin
+      m2_entry_q <= m1_entry_q;
+    end
+  end
+
+  assign {m2_kind, m2_win, m2_seq, m2_epoch, m2_addr, m2_order_ok} = m2_entry_q;
+  assign m2_rel = m2_valid_q & (m2_kind == EntryRel);
+
+  // The stored sequence number must be the released one, or the tables are corrupt
+  rsf_seqcmp_chk u_cmp_release (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (sm_latent),
+      .use_valid (m2_rel),
+      .a         (meta_fixed[MetaSeqLo+:RSF_SEQ_W]),
+      .b         (m2_seq),
+      .diff      (release_diff_unused),
+      .a_behind_b(release_behind_unused),
+      .equal     (release_equal),
+      .tv_req    (sm_tv_req),
+      .err       (release_tv_err),
+      .tv_done   (release_done_unused)
+  );
+
+  assign m2_match = release_equal & (meta_fixed[MetaWinLo+:RSF_WIN_W] == m2_win) & ~meta_fixed[MetaSched];
+  assign m2_ok = m2_order_ok & ~meta_bad & m2_match;
+
+  // A bad entry is never freed because its address may belong to a live
+  // cell, so the cell leaks and the fault output stops the block. The
+  // release goes out as a null descriptor of one sequence number.
+  assign desc_push = m2_valid_q;
+
+  always @* begin
+    if (m2_kind == EntryRel) begin
       desc_wdata = {
-        r2_win_q,
-        r2_ok ? r2_addr_q : OneSkip,
+        m2_win,
+        m2_ok ? m2_addr : {{(RSF_ROB_AW - 1) {1'b0}}, 1'b1},
         meta_fixed[MetaSop],
         meta_fixed[MetaEop],
         meta_fixed[MetaSizeLo+:RSF_SIZE_W],
-        ~r2_ok,
+        ~m2_ok,
         1'b0,
-        1'b0
+        m2_epoch
       };
-    end else if (flush_done) begin
-      desc_wdata = {flush_win_q, {(RSF_ROB_AW + RSF_SIZE_W + 4) {1'b0}}, 1'b1};
+    end else if (m2_kind == EntryNull) begin
+      desc_wdata = {m2_win, m2_seq[RSF_ROB_AW-1:0], {(RSF_SIZE_W + 2) {1'b0}}, 2'b10, m2_epoch};
     end else begin
-      desc_wdata = {scan_win, skip_count[RSF_ROB_AW-1:0], {(RSF_SIZE_W + 2) {1'b0}}, 1'b1, 2'b00};
+      desc_wdata = {m2_win, {(RSF_ROB_AW + RSF_SIZE_W + 2) {1'b0}}, 2'b01, m2_epoch};
     end
   end
 
@@ -826,60 +908,172 @@ module rsf_rob (
   );
 
   assign desc_pop = rsm_rel_ready & ~desc_empty;
-
-  // A null descriptor carries the number of sequence numbers it skipped in
-  // its address field, and freed moves over them only when rsf_rsm has taken
-  // it. freed then never passes a gap that rsf_rsm has not seen yet.
-  assign skip_credit = desc_pop & rob_rel_null & ~rob_rel_flush;
   assign rob_rel_valid = ~desc_empty;
   assign {rob_rel_win, rob_rel_addr, rob_rel_sop, rob_rel_eop, rob_rel_size,
-          rob_rel_null, rob_rel_sched, rob_rel_flush} = desc_rdata;
+          rob_rel_null, rob_rel_flush, rob_rel_epoch} = desc_rdata;
 
-  // The scheduled path is not built, so its configuration, the timebase
-  // and the plane tag are not used here. The kill input needs no action in
-  // the resequencer, and the checked comparators are only partly used.
+  // Sync flush, walks the old presence bits of the window
+  assign flush_bit = lowest_index(flush_row_q);
+
+  always @* begin
+    flush_state_d = flush_state_q;
+    flush_row_d   = flush_row_q;
+    flush_issue   = 1'b0;
+    flush_push    = 1'b0;
+    flush_fsm_err = 1'b0;
+    case (flush_state_q)
+      RSF_FSM_S0: begin
+        if (s3_valid && s3_kind == 3'd2) begin
+          flush_row_d   = s3_flush_row;
+          flush_state_d = RSF_FSM_S1;
+        end
+      end
+      RSF_FSM_S1: begin
+        flush_issue = (|flush_row_q) & ~(s3_arr & s3_accept) & ~s3_release;
+        if (flush_issue) begin
+          flush_row_d[flush_bit] = 1'b0;
+        end
+        if (!(|flush_row_q) && !flush_read_q) begin
+          flush_state_d = RSF_FSM_S2;
+        end
+      end
+      RSF_FSM_S2: begin
+        flush_push = ~s4_valid_q & ~queue_full;
+        if (flush_push) begin
+          flush_state_d = RSF_FSM_S0;
+        end
+      end
+      default: begin
+        flush_fsm_err = 1'b1;
+      end
+    endcase
+  end
+
+  rsf_preg #(
+      .WIDTH      (RSF_FSM_W),
+      .RESET_VALUE(RSF_FSM_S0)
+  ) u_flush_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (flush_state_d),
+      .q    (flush_state_q),
+      .err  (ctl_err[8])
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_WINDOW + RSF_WIN_W + RSF_EPOCH_W + 1 + 1 + RSF_WIN_W)
+  ) u_flush (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(sm_latent),
+      .en(1'b1),
+      .d({
+        flush_row_d,
+        (flush_state_q == RSF_FSM_S0) ? s3_win : flush_win_q,
+        (flush_state_q == RSF_FSM_S0) ? s3_epoch : flush_epoch_q,
+        flush_issue,
+        flush_push,
+        flush_push ? flush_win_q : ack_win_q
+      }),
+      .q({flush_row_q, flush_win_q, flush_epoch_q, flush_read_q, ack_q, ack_win_q}),
+      .err(flush_err)
+  );
+
+
+  // A bad entry is not freed, as above
+  assign flush_free = flush_read_q & ~order_double;
+
+  assign rob_sync_ack_valid = ack_q;
+  assign rob_sync_ack_win = ack_win_q;
+
+  // Cells held from earlier epochs
+  assign drain_d = drain_q + s3_drain_add - {{(DrainW - 1) {1'b0}}, s3_drain_dec} -
+                   {{(DrainW - 1) {1'b0}}, flush_free};
+
+  rsf_preg #(
+      .WIDTH(DrainW)
+  ) u_drain (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (drain_d),
+      .q    (drain_q),
+      .err  (drain_err)
+  );
+
+
+  assign rob_drain_cells = drain_q;
+  assign rob_free_valid = s3_free_out;
+  assign rob_free_win = s3_win;
+  assign rob_free_seq = s3_freed;
+  assign rob_free_epoch = s3_epoch;
+
+  // Drops and events, one cycle after the decision
+  assign drop_d[RSF_DROP_ROB_UNSYNCED-RSF_DROP_ROB_UNSYNCED] = s3_arr & s3_arr_result[2];
+  assign drop_d[RSF_DROP_ROB_WINDOW-RSF_DROP_ROB_UNSYNCED] = s3_arr & s3_arr_result[1];
+  assign drop_d[RSF_DROP_ROB_DUPLICATE-RSF_DROP_ROB_UNSYNCED] = s3_arr & s3_arr_result[0];
+  assign drop_d[RSF_DROP_ROB_RESYNC-RSF_DROP_ROB_UNSYNCED] = flush_read_q;
+  assign drop_d[RSF_DROP_SCHED_LATE-RSF_DROP_ROB_UNSYNCED] = (rel_arr_valid & ~arr_ok & arr_drop[0]) |
+                                                             (rel_drop & rel_stepped);
+  assign drop_d[RSF_DROP_SCHED_CLOSE-RSF_DROP_ROB_UNSYNCED] = rel_arr_valid & ~arr_ok & arr_drop[1];
+  assign drop_d[RSF_DROP_SCHED_FAR-RSF_DROP_ROB_UNSYNCED] = rel_arr_valid & ~arr_ok & arr_drop[2];
+  assign drop_d[RSF_DROP_SCHED_PART_FULL-RSF_DROP_ROB_UNSYNCED] = (rel_arr_valid & ~arr_ok & arr_drop[3]) |
+                                                                  sched_full_drop;
+  assign drop_d[RSF_DROP_SCHED_ORDER-RSF_DROP_ROB_UNSYNCED] = rel_arr_valid & ~arr_ok & arr_drop[4];
+  assign drop_d[RSF_DROP_SCHED_UNLOCKED-RSF_DROP_ROB_UNSYNCED] = rel_arr_valid & ~arr_ok & arr_drop[5];
+  assign drop_d[RSF_DROP_SCHED_MISMATCH-RSF_DROP_ROB_UNSYNCED] = rel_drop & rel_mismatch;
+
+  assign corr_d = (rd_s2_q & cell_single) | (m2_rel & meta_single & ~meta_bad) | pipe_single |
+                  ((s4_valid_q & ~s4_null_q | flush_read_q) & order_single);
+
+  rsf_preg #(
+      .WIDTH(RSF_ROB_NDROP + 1)
+  ) u_events (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({drop_d, corr_d}),
+      .q    ({drop_q, corr_q}),
+      .err  (event_err)
+  );
+
+
+  assign rob_drop_evt = drop_q;
+  assign rob_ecc_corr_evt = corr_q;
+
+  assign rob_chk[RSF_CHK_PARITY] = (|ctl_err) | in_err | flush_err | drain_err | event_err | pipe_err |
+                                   loss_err | free_err | double_free | queue_err | desc_err |
+                                   rel_chk_parity | (m2_rel & ~meta_bad & ~m2_match);
+  assign rob_chk[RSF_CHK_FSM] = flush_fsm_err;
+  assign rob_chk[RSF_CHK_TVEC] = pipe_tv_err | loss_tv_err | release_tv_err | rel_chk_tvec;
+  assign rob_chk[RSF_CHK_RELCMP] = rel_chk_relcmp | (rel_drop & rel_mismatch);
+  assign rob_chk[RSF_CHK_ECC1] = corr_q;
+  assign rob_chk[RSF_CHK_ECC2] = pipe_double_q | order_flag_q | meta_flag_q;
+  assign rob_chk[RSF_CHK_CRC] = 1'b0;
+
+  // The plane-order result is used as a whole, the kill needs no action
+  // here, and the checked comparator is only partly used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{
-    csr_sched_part,
-    csr_delay,
-    cal_time,
-    spr_rx_plane,
+  wire unused_rob = ^{
     sm_kill,
-    cmp_behind_unused,
-    cmp_equal_unused,
-    cmp_done_unused,
+    crd_peer_upd_rx_mask,
+    query_decidable,
+    s3_skip_plane,
+    rel_plane_unused,
+    sched_cells_unused,
+    desc_full,
+    meta_early_single_unused,
+    meta_early_unused[MetaDataW-1:0],
+    meta_fixed[MetaDataW-1:MetaTsLo],
+    order_rdata[OrderW-1:RSF_ROB_AW+OrderCheckW],
     release_diff_unused,
-    release_grant_unused,
-    meta_fixed[MetaDataW-1:MetaRelLo],
-    wait_round[WaitShift-1:0]
+    release_behind_unused,
+    release_done_unused
   };
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Drops, events and checkers
-  assign rob_drop_evt[RSF_DROP_ROB_UNSYNCED-RSF_DROP_ROB_UNSYNCED] = s1_drop_unsynced;
-  assign rob_drop_evt[RSF_DROP_ROB_WINDOW-RSF_DROP_ROB_UNSYNCED] = s1_drop_window;
-  assign rob_drop_evt[RSF_DROP_ROB_DUPLICATE-RSF_DROP_ROB_UNSYNCED] = s1_drop_dup;
-  assign rob_drop_evt[RSF_DROP_ROB_RESYNC-RSF_DROP_ROB_UNSYNCED] = flush_read_q;
-  assign rob_drop_evt[RSF_DROP_SCHED_LATE-RSF_DROP_ROB_UNSYNCED] = 1'b0;
-  assign rob_drop_evt[RSF_DROP_SCHED_CLOSE-RSF_DROP_ROB_UNSYNCED] = 1'b0;
-  assign rob_drop_evt[RSF_DROP_SCHED_FAR-RSF_DROP_ROB_UNSYNCED] = 1'b0;
-  assign rob_drop_evt[RSF_DROP_SCHED_PART_FULL-RSF_DROP_ROB_UNSYNCED] = s1_drop_sched & cal_locked;
-  assign rob_drop_evt[RSF_DROP_SCHED_ORDER-RSF_DROP_ROB_UNSYNCED] = 1'b0;
-  assign rob_drop_evt[RSF_DROP_SCHED_UNLOCKED-RSF_DROP_ROB_UNSYNCED] = s1_drop_sched & ~cal_locked;
-  assign rob_drop_evt[RSF_DROP_SCHED_MISMATCH-RSF_DROP_ROB_UNSYNCED] = 1'b0;
-
-  assign rob_ecc_corr_evt = (rd_s2_q & cell_single) | (r2_valid_q & meta_single & ~meta_bad);
-
-  assign rob_chk[RSF_CHK_PARITY] = (|ctl_err) | (|win_err) | win_flush_err | flush_read_err | s1_wait_err | s1_stuck_err |
-                                   free_err | double_free | arb_err | desc_err |
-                                   (flush_read_q & ~r1_order_ok) |
-                                   (r2_valid_q & ~r2_order_ok_q) |
-                                   (r2_valid_q & ~meta_bad & ~r2_match);
-  assign rob_chk[RSF_CHK_FSM] = flush_fsm_err;
-  assign rob_chk[RSF_CHK_TVEC] = |cmp_err;
-  assign rob_chk[RSF_CHK_RELCMP] = 1'b0;
-  assign rob_chk[RSF_CHK_ECC1] = rob_ecc_corr_evt;
-  assign rob_chk[RSF_CHK_ECC2] = (rd_s2_q & cell_double) | (r2_valid_q & meta_bad);
-  assign rob_chk[RSF_CHK_CRC] = 1'b0;
 
 endmodule

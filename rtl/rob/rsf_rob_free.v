@@ -1,6 +1,6 @@
 // Free map of the resequencing memory.
 // Every address has a bit that is set while the address is free. The lowest
-// free address is offered for allocation, and two addresses can be returned
+// free address is offered for allocation, and three addresses can be returned
 // in the same cycle. After reset every address is free, so no init walk is
 // needed.
 module rsf_rob_free #(
@@ -17,6 +17,8 @@ module rsf_rob_free #(
     input  wire [ADDR_W-1:0] free_a_addr,
     input  wire              free_b,
     input  wire [ADDR_W-1:0] free_b_addr,
+    input  wire              free_c,
+    input  wire [ADDR_W-1:0] free_c_addr,
     output wire              double_free,
     output wire              err
 );
@@ -79,6 +81,9 @@ module rsf_rob_free #(
     end
     if (free_b) begin
       free_mask[free_b_addr] = 1'b1;
+    end
+    if (free_c) begin
+      free_mask[free_c_addr] = 1'b1;
     end
     map_d = (map_q & ~alloc_mask) | free_mask;
   end

@@ -2,7 +2,11 @@
 -f dv/sva/lib_sva.f
 rtl/rob/rsf_rob.v
 rtl/rob/rsf_rob_free.v
-rtl/rob/rsf_rob_win.v
+rtl/rob/rsf_rob_tab.v
+rtl/rob/rsf_rob_ocode.v
+rtl/rob/rsf_rob_loss.v
+rtl/rob/rsf_rob_wpipe.v
+dv/tb/unit/rob_rel_model.sv
 +incdir+dv/tb/unit
 dv/tb/unit/rob_if.sv
 dv/tb/unit/rob_tb_pkg.sv

@@ -1,0 +1,158 @@
+// Plane-order loss check of the resequencer.
+// We keep the newest stamp taken in from every (source, plane), from data
+// cells as they become present and from the stamps of control cells, and
+// the transmit mask each source last announced. A query asks whether every
+// plane that carries the source's traffic has delivered a stamp after the
+// given one, in which case a cell missing below that stamp is lost.
+module rsf_rob_loss (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        lat,
+    input  wire        data_valid,
+    input  wire [ 3:0] data_src,
+    input  wire [ 1:0] data_plane,
+    input  wire [23:0] data_ts,
+    input  wire        stamp_valid,
+    input  wire [ 3:0] stamp_src,
+    input  wire [ 1:0] stamp_plane,
+    input  wire [23:0] stamp_ts,
+    input  wire        stamp_hold,
+    input  wire        peer_upd_valid,
+    input  wire [ 3:0] peer_upd_peer,
+    input  wire [ 3:0] peer_upd_tx_mask,
+    input  wire [ 3:0] plane_up,
+    input  wire        query_valid,
+    input  wire [ 3:0] query_src,
+    input  wire [23:0] query_ts,
+    output wire        lost,
+    output wire        decidable,
+    input  wire        tv_req,
+    output wire        tv_err,
+    output wire        err
+);
+
+  localparam integer Sources = 16;
+  localparam integer Planes = 4;
+  localparam integer TsW = 24;
+  localparam integer EntryW = TsW + 1;
+  localparam integer StampW = 4 + 2 + TsW;
+  localparam [TsW-1:0] HalfLess = 24'h7F_FFFF;
+
+  wire [               StampW-1:0] queued;
+  wire                             queue_empty;
+  wire                             queue_full;
+  wire [                      2:0] queue_count;
+  wire                             queue_pop;
+  wire                             queue_err;
+  wire [                      3:0] write_src;
+  wire [                      1:0] write_plane;
+  wire [                  TsW-1:0] write_ts;
+  wire                             write_valid;
+  wire [       Sources*Planes-1:0] entry_err;
+  wire [Sources*EntryW*Planes-1:0] newest;
+  wire [       Sources*Planes-1:0] mask_q;
+  wire [              Sources-1:0] mask_err;
+  wire [               Planes-1:0] carry;
+  wire [               Planes-1:0] past;
+  wire [               Planes-1:0] add_err;
+  wire [               Planes-1:0] add_done_unused;
+
+  // Control stamps wait here until no data cell of rob's input is still on
+  // its way to presence, so a stamp never overtakes an earlier data cell.
+  rsf_fifo #(
+      .WIDTH(StampW),
+      .DEPTH(4),
+      .CNT_W(3)
+  ) u_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .push (stamp_valid),
+      .wdata({stamp_src, stamp_plane, stamp_ts}),
+      .pop  (queue_pop),
+      .rdata(queued),
+      .full (queue_full),
+      .empty(queue_empty),
+      .count(queue_count),
+      .err  (queue_err)
+  );
+
+  assign queue_pop   = ~queue_empty & ~stamp_hold & ~data_valid;
+  assign write_valid = data_valid | queue_pop;
+  assign write_src   = data_valid ? data_src : queued[StampW-1-:4];
+  assign write_plane = data_valid ? data_plane : queued[TsW+:2];
+  assign write_ts    = data_valid ? data_ts : queued[TsW-1:0];
+
+  // newest stamp per (source, plane)
+  genvar s;
+  genvar p;
+  generate
+    for (s = 0; s < Sources; s = s + 1) begin : g_src
+      for (p = 0; p < Planes; p = p + 1) begin : g_plane
+        rsf_preg #(
+            .WIDTH(EntryW)
+        ) u_newest (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .lat  (lat),
+            .en   (write_valid && write_src == s && write_plane == p),
+            .d    ({1'b1, write_ts}),
+            .q    (newest[(s*Planes+p)*EntryW+:EntryW]),
+            .err  (entry_err[s*Planes+p])
+        );
+      end
+
+      // announced transmit mask, all planes until the first update
+      rsf_preg #(
+          .WIDTH      (Planes),
+          .RESET_VALUE({Planes{1'b1}})
+      ) u_mask (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (lat),
+          .en   (peer_upd_valid && peer_upd_peer == s),
+          .d    (peer_upd_tx_mask),
+          .q    (mask_q[s*Planes+:Planes]),
+          .err  (mask_err[s])
+      );
+    end
+
+    // stamp after the queried one, modulo 2^24 with the half-range rule
+    for (p = 0; p < Planes; p = p + 1) begin : g_cmp
+      localparam [1:0] PlaneIdx = p;
+      wire [       5:0] index;
+      wire [EntryW-1:0] entry;
+      wire [   TsW-1:0] less_one;
+
+      assign index = {query_src, PlaneIdx};
+      assign entry = newest[index*EntryW+:EntryW];
+
+      rsf_tsadd_chk u_after (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .lat      (lat),
+          .use_valid(query_valid),
+          .a        (entry[TsW-1:0]),
+          .b        (~query_ts),
+          .sum      (less_one),
+          .tv_req   (tv_req),
+          .err      (add_err[p]),
+          .tv_done  (add_done_unused[p])
+      );
+
+      assign past[p]  = entry[TsW] & ~less_one[TsW-1] & (less_one != HalfLess);
+      assign carry[p] = plane_up[p] & mask_q[index];
+    end
+  endgenerate
+
+  assign decidable = |carry;
+  assign lost      = decidable & (&(~carry | past));
+
+  assign tv_err    = |add_err;
+  assign err       = queue_err | (|entry_err) | (|mask_err) | (queue_full & stamp_valid);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_loss = ^{queue_count, add_done_unused};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,801 @@
+// Window pipeline of the resequencer, one window per cycle.
+// Every request (a free, a sync, an arriving cell, a release, a gap scan
+// step) reads its window's word from the state table and the copy of the
+// credit unit's fields, works out the new word in the third stage and writes
+// it back in the fourth. A request to a window that is still in flight takes
+// the newer word from the later stages instead of the RAM. The presence bits
+// stay in flops, one 64-bit row per window, written back with the word.
+module rsf_rob_wpipe (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        lat,
+    input  wire [15:0] csr_gap_timeout,
+    input  wire        crd_win_upd_valid,
+    input  wire [ 5:0] crd_win_upd_win,
+    input  wire [11:0] crd_win_upd_limit,
+    input  wire [11:0] crd_win_upd_src_next,
+    input  wire        crd_win_upd_synced,
+    input  wire        free_valid,
+    input  wire [ 5:0] free_win,
+    input  wire [ 2:0] free_epoch,
+    input  wire        sync_valid,
+    input  wire [ 5:0] sync_win,
+    input  wire [11:0] sync_seq,
+    input  wire [ 2:0] sync_epoch,
+    output wire        sync_take,
+    input  wire        arr_valid,
+    input  wire [ 5:0] arr_win,
+    input  wire [11:0] arr_seq,
+    input  wire [23:0] arr_ts,
+    output wire        arr_take,
+    input  wire        rel_allow,
+    output wire [ 1:0] inflight,
+    input  wire        block_valid,
+    input  wire [ 5:0] block_win,
+    input  wire        w_pending,
+    input  wire [ 5:0] w_win,
+    input  wire        alloc_any,
+    output wire        query_valid,
+    output wire [ 3:0] query_src,
+    output wire [23:0] query_ts,
+    input  wire        query_lost,
+    output wire        s3_valid,
+    output wire [ 2:0] s3_kind,
+    output wire [ 5:0] s3_win,
+    output wire [11:0] s3_seq,
+    output wire [ 2:0] s3_epoch,
+    output wire [11:0] s3_freed,
+    output wire [ 3:0] s3_arr_result,
+    output wire        s3_release,
+    output wire        s3_skip,
+    output wire        s3_skip_plane,
+    output wire        s3_free_out,
+    output wire        s3_drain_dec,
+    output wire [ 9:0] s3_drain_add,
+    output wire [63:0] s3_flush_row,
+    input  wire        tv_req,
+    output wire        tv_err,
+    output wire        ecc_single,
+    output wire        ecc_double_q,
+    output wire        err
+);
+
+  // Shared constants, most of them belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rsf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // request kinds
+  localparam [2:0] KindNone = 3'd0;
+  localparam [2:0] KindFree = 3'd1;
+  localparam [2:0] KindSync = 3'd2;
+  localparam [2:0] KindArr = 3'd3;
+  localparam [2:0] KindRel = 3'd4;
+  localparam [2:0] KindScan = 3'd5;
+
+  // arrival results {accept, unsynced, window, duplicate}, none is a retry
+  localparam integer ResAccept = 3;
+  localparam integer ResUnsynced = 2;
+  localparam integer ResWindow = 1;
+  localparam integer ResDup = 0;
+
+  // state word
+  localparam integer ExpLo = 0;
+  localparam integer FreedLo = 12;
+  localparam integer EpochLo = 24;
+  localparam integer HeldLo = 27;
+  localparam integer HeldW = 7;
+  localparam integer Waiting = 34;
+  localparam integer SinceLo = 35;
+  localparam integer SinceW = 16;
+  localparam integer BminValid = 51;
+  localparam integer BminOffLo = 52;
+  localparam integer BminTsLo = 58;
+  localparam integer BmaxTsLo = 82;
+  localparam integer StateW = 106;
+
+  // credit copy word {src_next, limit}
+  localparam integer CopyW = 24;
+
+  // request argument {ts, epoch, seq}
+  localparam integer ArgW = 24 + 3 + 12;
+  localparam integer CtlW = 1 + 3 + 6;
+
+  localparam integer OffsetW = 6;
+  localparam [RSF_SEQ_W-1:0] WindowSize = RSF_WINDOW[RSF_SEQ_W-1:0];
+  localparam [HeldW-1:0] OneHeld = 1;
+
+  // Issue
+  wire                              issue_free;
+  wire                              issue_sync;
+  wire                              issue_arr;
+  wire                              issue_rel;
+  wire                              issue_scan;
+  wire                              issue_any;
+  reg  [                       2:0] issue_kind;
+  reg  [             RSF_WIN_W-1:0] issue_win;
+  wire [                  ArgW-1:0] issue_arg;
+  wire [           RSF_NUM_WIN-1:0] rel_req;
+  wire [           RSF_NUM_WIN-1:0] rel_busy;
+  wire [             RSF_WIN_W-1:0] rel_idx;
+  wire                              rel_any;
+  wire [           RSF_NUM_WIN-1:0] rel_grant_unused;
+  wire                              arb_err;
+  wire [             RSF_WIN_W-1:0] scan_q;
+  wire [                SinceW-1:0] now_q;
+
+  // Stages
+  wire [                  CtlW-1:0] s1_ctl_q;
+  wire [                  CtlW-1:0] s2_ctl_q;
+  reg  [                  ArgW-1:0] s1_arg_q;
+  reg  [                  ArgW-1:0] s2_arg_q;
+  wire                              s1_valid;
+  wire [                       2:0] s1_kind;
+  wire [             RSF_WIN_W-1:0] s1_win;
+  wire                              s2_valid;
+  wire [                       2:0] s2_kind;
+  wire [             RSF_WIN_W-1:0] s2_win;
+  wire [                      11:0] s2_seq;
+  wire [                       2:0] s2_epoch_arg;
+  wire [                      23:0] s2_ts;
+
+  // Tables
+  wire [                StateW-1:0] state_rdata;
+  wire                              state_single;
+  wire                              state_double_q;
+  wire                              state_err;
+  wire [                 CopyW-1:0] copy_rdata;
+  wire                              copy_single;
+  wire                              copy_double_q;
+  wire                              copy_err;
+  wire [                 CopyW-1:0] copy_wdata;
+  wire                              copy_h1_valid;
+  wire                              copy_h2_valid;
+  wire [             RSF_WIN_W-1:0] copy_h1_win;
+  wire [             RSF_WIN_W-1:0] copy_h2_win;
+  wire [                 CopyW-1:0] copy_h1_data;
+  wire [                 CopyW-1:0] copy_h2_data;
+
+  // Write-back history
+  wire [                StateW-1:0] s3_state_q;
+  wire [                StateW-1:0] w4_state_q;
+  wire [                StateW-1:0] w5_state_q;
+  wire [               RSF_WIN_W:0] w4_ctl_q;
+  wire [               RSF_WIN_W:0] w5_ctl_q;
+
+  // Flop state
+  wire [RSF_NUM_WIN*RSF_WINDOW-1:0] present_bus;
+  wire [           RSF_NUM_WIN-1:0] present_err;
+  wire [           RSF_NUM_WIN-1:0] head_q;
+  reg  [           RSF_NUM_WIN-1:0] head_d;
+  wire [           RSF_NUM_WIN-1:0] synced_q;
+  reg  [           RSF_NUM_WIN-1:0] synced_d;
+  wire [            RSF_WINDOW-1:0] s3_row_q;
+  wire                              s3_head_q;
+  wire                              s3_sync_q;
+  wire [            RSF_WINDOW-1:0] s3_flush_row_q;
+  wire                              head_err;
+
+  // Compute
+  reg  [                StateW-1:0] st;
+  reg  [                 CopyW-1:0] cp;
+  reg  [            RSF_WINDOW-1:0] row;
+  wire                              syn;
+  wire [             RSF_SEQ_W-1:0] exp_q;
+  wire [             RSF_SEQ_W-1:0] freed_q;
+  wire [                       2:0] epoch_q;
+  wire [                 HeldW-1:0] held_q;
+  wire                              waiting_q;
+  wire [                SinceW-1:0] since_q;
+  wire                              bmin_valid_q;
+  wire [               OffsetW-1:0] bmin_off_q;
+  wire [                      23:0] bmin_ts_q;
+  wire [                      23:0] bmax_ts_q;
+  wire [             RSF_SEQ_W-1:0] limit_q;
+  wire [             RSF_SEQ_W-1:0] src_next_q;
+  wire                              head_bit;
+  wire [             RSF_SEQ_W-1:0] seq_exp_diff;
+  wire [             RSF_SEQ_W-1:0] limit_exp_diff;
+  wire [             RSF_SEQ_W-1:0] seq_freed_diff;
+  wire [             RSF_SEQ_W-1:0] src_diff;
+  wire                              src_behind;
+  wire                              src_equal;
+  wire                              in_range;
+  wire                              rel_block;
+  wire [                      23:0] stamp_diff;
+  wire                              stamp_newer;
+  wire [            RSF_WINDOW-1:0] ahead;
+  wire [            RSF_WINDOW-1:0] pick;
+  wire [               OffsetW-1:0] pick_idx;
+  wire [               OffsetW-1:0] gap_dist;
+  wire [               OffsetW-1:0] new_off;
+  wire [               OffsetW-1:0] bmin_dist;
+  wire [                SinceW-1:0] elapsed;
+  wire                              gap_cells;
+  wire                              gap_source;
+  wire                              gap;
+  wire                              timed_out;
+  wire [             RSF_SEQ_W-1:0] skip_count;
+  reg  [                StateW-1:0] new_st;
+  reg  [            RSF_WINDOW-1:0] new_row;
+  reg  [                       3:0] arr_result;
+  reg                               release_cell;
+  reg                               skip;
+  reg                               skip_plane;
+  reg                               free_out;
+  reg                               drain_dec;
+  reg  [                       9:0] drain_add;
+  reg  [             RSF_SEQ_W-1:0] out_seq;
+  reg  [             RSF_SEQ_W-1:0] exp_n;
+  reg  [             RSF_SEQ_W-1:0] freed_n;
+  reg  [                 HeldW-1:0] held_n;
+  reg  [            RSF_WINDOW-1:0] bit_seq;
+  reg  [            RSF_WINDOW-1:0] bit_exp;
+  wire [                       3:0] cmp_err;
+  wire [                       3:0] cmp_done_unused;
+  wire [                       2:0] cmp_behind_unused;
+  wire [                       2:0] cmp_equal_unused;
+  wire [                       8:0] ctl_err;
+
+  function automatic [OffsetW-1:0] lowest_index;
+    input [RSF_WINDOW-1:0] bits;
+    reg     [RSF_WINDOW-1:0] one_hot;
+    integer                  k;
+    begin
+      one_hot      = bits & (~bits + 1'b1);
+      lowest_index = {OffsetW{1'b0}};
+      for (k = 0; k < RSF_WINDOW; k = k + 1) begin
+        lowest_index = lowest_index | ({OffsetW{one_hot[k]}} & k[OffsetW-1:0]);
+      end
+    end
+  endfunction
+
+  // Issue, frees first because they have no backpressure
+  assign rel_req    = head_q & ~rel_busy;
+  assign issue_free = free_valid;
+  assign issue_sync = ~free_valid & sync_valid;
+  assign issue_arr  = ~free_valid & ~sync_valid & arr_valid;
+  assign issue_rel  = ~free_valid & ~sync_valid & ~arr_valid & rel_any & rel_allow;
+  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~rel_any & rel_allow;
+  assign issue_any  = issue_free | issue_sync | issue_arr | issue_rel | issue_scan;
+  assign sync_take  = issue_sync;
+  assign arr_take   = issue_arr;
+
+  always @* begin
+    issue_kind = KindNone;
+    issue_win  = scan_q;
+    if (issue_free) begin
+      issue_kind = KindFree;
+      issue_win  = free_win;
+    end else if (issue_sync) begin
+      issue_kind = KindSync;
+      issue_win  = sync_win;
+    end else if (issue_arr) begin
+      issue_kind = KindArr;
+      issue_win  = arr_win;
+    end else if (issue_rel) begin
+      issue_kind = KindRel;
+      issue_win  = rel_idx;
+    end else if (issue_scan) begin
+      issue_kind = KindScan;
+    end
+  end
+
+  assign issue_arg = {
+    arr_ts, issue_free ? free_epoch : sync_epoch, issue_sync ? sync_seq : arr_seq
+  };
+
+  rsf_rr_arb #(
+      .N    (RSF_NUM_WIN),
+      .IDX_W(RSF_WIN_W)
+  ) u_rel_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lat      (lat),
+      .req      (rel_req),
+      .advance  (issue_rel),
+      .grant    (rel_grant_unused),
+      .grant_idx(rel_idx),
+      .any      (rel_any),
+      .err      (arb_err)
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_WIN_W)
+  ) u_scan (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (issue_scan),
+      .d    (scan_q + 1'b1),
+      .q    (scan_q),
+      .err  (ctl_err[0])
+  );
+
+  rsf_preg #(
+      .WIDTH(SinceW)
+  ) u_now (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (now_q + 1'b1),
+      .q    (now_q),
+      .err  (ctl_err[1])
+  );
+
+  // Stages 1 and 2
+  rsf_preg #(
+      .WIDTH(2 * CtlW)
+  ) u_ctl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({s1_ctl_q, issue_any, issue_kind, issue_win}),
+      .q    ({s2_ctl_q, s1_ctl_q}),
+      .err  (ctl_err[2])
+  );
+
+  always @(posedge clk) begin
+    s1_arg_q <= issue_arg;
+    s2_arg_q <= s1_arg_q;
+  end
+
+  assign {s1_valid, s1_kind, s1_win}   = s1_ctl_q;
+  assign {s2_valid, s2_kind, s2_win}   = s2_ctl_q;
+  assign {s2_ts, s2_epoch_arg, s2_seq} = s2_arg_q;
+
+  // Windows with a release in flight are not granted again
+  genvar w;
+  generate
+    for (w = 0; w < RSF_NUM_WIN; w = w + 1) begin : g_busy
+      assign rel_busy[w] = (s1_valid && s1_kind == KindRel && s1_win == w) ||
+                           (s2_valid && s2_kind == KindRel && s2_win == w) ||
+                           (s3_valid && s3_kind == KindRel && s3_win == w);
+    end
+  endgenerate
+
+  assign inflight = {1'b0, s1_valid && (s1_kind == KindRel || s1_kind == KindScan)} +
+                    {1'b0, s2_valid && (s2_kind == KindRel || s2_kind == KindScan)} +
+                    {1'b0, s3_valid && (s3_kind == KindRel || s3_kind == KindScan)};
+
+  // State table
+  rsf_rob_tab #(
+      .DATA_W(StateW),
+      .ADDR_W(RSF_WIN_W)
+  ) u_state (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (lat),
+      .read_en      (issue_any),
+      .read_addr    (issue_win),
+      .write_en     (s3_valid),
+      .write_addr   (s3_win),
+      .write_data   (s3_state_q),
+      .read_data    (state_rdata),
+      .read_single  (state_single),
+      .read_double_q(state_double_q),
+      .err          (state_err)
+  );
+
+  // Credit copy, written straight from the window updates
+  assign copy_wdata = {crd_win_upd_src_next, crd_win_upd_limit};
+
+  rsf_rob_tab #(
+      .DATA_W(CopyW),
+      .ADDR_W(RSF_WIN_W)
+  ) u_copy (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (lat),
+      .read_en      (issue_any),
+      .read_addr    (issue_win),
+      .write_en     (crd_win_upd_valid),
+      .write_addr   (crd_win_upd_win),
+      .write_data   (copy_wdata),
+      .read_data    (copy_rdata),
+      .read_single  (copy_single),
+      .read_double_q(copy_double_q),
+      .err          (copy_err)
+  );
+
+  // The last two updates, which a read two cycles old has not seen
+  rsf_preg #(
+      .WIDTH(2 * (1 + RSF_WIN_W + CopyW))
+  ) u_copy_hist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        copy_h1_valid, copy_h1_win, copy_h1_data, crd_win_upd_valid, crd_win_upd_win, copy_wdata
+      }),
+      .q({copy_h2_valid, copy_h2_win, copy_h2_data, copy_h1_valid, copy_h1_win, copy_h1_data}),
+      .err(ctl_err[3])
+  );
+
+  always @* begin
+    cp = copy_rdata;
+    if (copy_h2_valid && copy_h2_win == s2_win) begin
+      cp = copy_h2_data;
+    end
+    if (copy_h1_valid && copy_h1_win == s2_win) begin
+      cp = copy_h1_data;
+    end
+  end
+
+  always @* begin
+    synced_d = synced_q;
+    if (crd_win_upd_valid) begin
+      synced_d[crd_win_upd_win] = crd_win_upd_synced;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_WIN)
+  ) u_synced (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (synced_d),
+      .q    (synced_q),
+      .err  (ctl_err[4])
+  );
+
+  // Forwarding from the three writes a two-cycle-old read has missed
+  always @* begin
+    st = state_rdata;
+    if (w5_ctl_q[RSF_WIN_W] && w5_ctl_q[RSF_WIN_W-1:0] == s2_win) begin
+      st = w5_state_q;
+    end
+    if (w4_ctl_q[RSF_WIN_W] && w4_ctl_q[RSF_WIN_W-1:0] == s2_win) begin
+      st = w4_state_q;
+    end
+    if (s3_valid && s3_win == s2_win) begin
+      st = s3_state_q;
+    end
+  end
+
+  always @* begin
+    row = present_bus[s2_win*RSF_WINDOW+:RSF_WINDOW];
+    if (s3_valid && s3_win == s2_win) begin
+      row = s3_row_q;
+    end
+  end
+
+  assign syn          = synced_q[s2_win];
+  assign exp_q        = st[ExpLo+:RSF_SEQ_W];
+  assign freed_q      = st[FreedLo+:RSF_SEQ_W];
+  assign epoch_q      = st[EpochLo+:3];
+  assign held_q       = st[HeldLo+:HeldW];
+  assign waiting_q    = st[Waiting];
+  assign since_q      = st[SinceLo+:SinceW];
+  assign bmin_valid_q = st[BminValid];
+  assign bmin_off_q   = st[BminOffLo+:OffsetW];
+  assign bmin_ts_q    = st[BminTsLo+:24];
+  assign bmax_ts_q    = st[BmaxTsLo+:24];
+  assign limit_q      = cp[RSF_SEQ_W-1:0];
+  assign src_next_q   = cp[CopyW-1:RSF_SEQ_W];
+  assign head_bit     = row[exp_q[OffsetW-1:0]];
+
+  // Acceptance, expected <= seq < limit and seq - freed < 64
+  rsf_seqcmp_chk u_cmp_seq_exp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && s2_kind == KindArr),
+      .a         (s2_seq),
+      .b         (exp_q),
+      .diff      (seq_exp_diff),
+      .a_behind_b(cmp_behind_unused[0]),
+      .equal     (cmp_equal_unused[0]),
+      .tv_req    (tv_req),
+      .err       (cmp_err[0]),
+      .tv_done   (cmp_done_unused[0])
+  );
+
+  rsf_seqcmp_chk u_cmp_limit_exp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && s2_kind == KindArr),
+      .a         (limit_q),
+      .b         (exp_q),
+      .diff      (limit_exp_diff),
+      .a_behind_b(cmp_behind_unused[1]),
+      .equal     (cmp_equal_unused[1]),
+      .tv_req    (tv_req),
+      .err       (cmp_err[1]),
+      .tv_done   (cmp_done_unused[1])
+  );
+
+  rsf_seqcmp_chk u_cmp_seq_freed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && s2_kind == KindArr),
+      .a         (s2_seq),
+      .b         (freed_q),
+      .diff      (seq_freed_diff),
+      .a_behind_b(cmp_behind_unused[2]),
+      .equal     (cmp_equal_unused[2]),
+      .tv_req    (tv_req),
+      .err       (cmp_err[2]),
+      .tv_done   (cmp_done_unused[2])
+  );
+
+  rsf_seqcmp_chk u_cmp_source (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lat       (lat),
+      .use_valid (s2_valid && s2_kind == KindScan),
+      .a         (src_next_q),
+      .b         (exp_q),
+      .diff      (src_diff),
+      .a_behind_b(src_behind),
+      .equal     (src_equal),
+      .tv_req    (tv_req),
+      .err       (cmp_err[3]),
+      .tv_done   (cmp_done_unused[3])
+  );
+
+  assign in_range = (seq_exp_diff < limit_exp_diff) && (seq_freed_diff < WindowSize);
+
+  // A release waits while the cell's memory write is still open
+  assign rel_block   = (w_pending && w_win == s2_win) ||
+                       (s3_valid && s3_arr_result[ResAccept] && s3_win == s2_win);
+
+  assign stamp_diff = s2_ts - bmax_ts_q;
+  assign stamp_newer = ~stamp_diff[23] & (|stamp_diff);
+  assign new_off = s2_seq[OffsetW-1:0] - exp_q[OffsetW-1:0];
+  assign bmin_dist = bmin_off_q - exp_q[OffsetW-1:0];
+
+  // Gap, with a later cell present or the source's next_seq ahead
+  assign gap_cells = (held_q != {HeldW{1'b0}}) && !head_bit;
+  assign gap_source = (held_q == {HeldW{1'b0}}) && syn && !src_behind && !src_equal;
+  assign gap = !(block_valid && block_win == s2_win) && (gap_cells || gap_source);
+  assign elapsed = now_q - since_q;
+  assign timed_out = waiting_q && (elapsed >= csr_gap_timeout);
+
+  assign query_valid = s2_valid && s2_kind == KindScan && gap_cells;
+  assign query_src = s2_win[RSF_WIN_W-1:RSF_CLASS_W];
+  assign query_ts = bmin_valid_q ? bmin_ts_q : bmax_ts_q;
+
+  // Skip to the next present cell, or to the source's next_seq
+  assign ahead = row & ({RSF_WINDOW{1'b1}} << exp_q[OffsetW-1:0]);
+  assign pick = (|ahead) ? ahead : row;
+  assign pick_idx = lowest_index(pick);
+  assign gap_dist = pick_idx - exp_q[OffsetW-1:0];
+  assign skip_count  = gap_cells ? {{(RSF_SEQ_W - OffsetW) {1'b0}}, gap_dist} :
+                       (src_diff > WindowSize) ? WindowSize : src_diff;
+
+  always @* begin
+    new_st       = st;
+    new_row      = row;
+    arr_result   = 4'd0;
+    release_cell = 1'b0;
+    skip         = 1'b0;
+    skip_plane   = 1'b0;
+    free_out     = 1'b0;
+    drain_dec    = 1'b0;
+    drain_add    = 10'd0;
+    out_seq      = s2_seq;
+    exp_n        = exp_q;
+    freed_n      = freed_q;
+    held_n       = held_q;
+    bit_seq      = {{(RSF_WINDOW - 1) {1'b0}}, 1'b1} << s2_seq[OffsetW-1:0];
+    bit_exp      = {{(RSF_WINDOW - 1) {1'b0}}, 1'b1} << exp_q[OffsetW-1:0];
+
+    case (s2_kind)
+      KindArr: begin
+        if (!syn) begin
+          arr_result[ResUnsynced] = 1'b1;
+        end else if (!in_range) begin
+          arr_result[ResWindow] = 1'b1;
+        end else if (row[s2_seq[OffsetW-1:0]]) begin
+          arr_result[ResDup] = 1'b1;
+        end else if (alloc_any) begin
+          arr_result[ResAccept] = 1'b1;
+          new_row = row | bit_seq;
+          held_n = held_q + OneHeld;
+          if (!bmin_valid_q || new_off < bmin_dist) begin
+            new_st[BminValid] = 1'b1;
+            new_st[BminOffLo+:OffsetW] = s2_seq[OffsetW-1:0];
+            new_st[BminTsLo+:24] = s2_ts;
+          end
+          if (held_q == {HeldW{1'b0}} || stamp_newer) begin
+            new_st[BmaxTsLo+:24] = s2_ts;
+          end
+        end
+      end
+      KindRel: begin
+        out_seq = exp_q;
+        if (head_bit && !rel_block) begin
+          release_cell = 1'b1;
+          new_row = row & ~bit_exp;
+          exp_n = exp_q + 1'b1;
+          held_n = held_q - OneHeld;
+          new_st[Waiting] = 1'b0;
+          if (bmin_off_q == exp_q[OffsetW-1:0]) begin
+            new_st[BminValid] = 1'b0;
+          end
+        end
+      end
+      KindFree: begin
+        if (s2_epoch_arg == epoch_q) begin
+          free_out = 1'b1;
+          freed_n  = freed_q + 1'b1;
+        end else begin
+          drain_dec = 1'b1;
+        end
+      end
+      KindSync: begin
+        drain_add = {3'd0, held_q} + {3'd0, exp_q[HeldW-1:0] - freed_q[HeldW-1:0]};
+        new_row = {RSF_WINDOW{1'b0}};
+        exp_n = s2_seq;
+        freed_n = s2_seq;
+        held_n = {HeldW{1'b0}};
+        new_st[EpochLo+:3] = s2_epoch_arg;
+        new_st[Waiting] = 1'b0;
+        new_st[BminValid] = 1'b0;
+      end
+      KindScan: begin
+        if (!gap) begin
+          new_st[Waiting] = 1'b0;
+        end else begin
+          if (!waiting_q) begin
+            new_st[Waiting] = 1'b1;
+            new_st[SinceLo+:SinceW] = now_q;
+          end
+          if (timed_out || (gap_cells && query_lost)) begin
+            skip = 1'b1;
+            skip_plane = ~timed_out;
+            free_out = 1'b1;
+            out_seq = skip_count;
+            exp_n = exp_q + skip_count;
+            freed_n = freed_q + skip_count;
+            new_st[Waiting] = 1'b0;
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    new_st[ExpLo+:RSF_SEQ_W]   = exp_n;
+    new_st[FreedLo+:RSF_SEQ_W] = freed_n;
+    new_st[HeldLo+:HeldW]      = held_n;
+  end
+
+  // Stage 3, write back and results
+  rsf_preg #(
+      .WIDTH(1 + 3 + RSF_WIN_W + RSF_SEQ_W + 3 + RSF_SEQ_W + 4 + 6 + 10 + 1)
+  ) u_s3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        s2_valid,
+        s2_kind,
+        s2_win,
+        out_seq,
+        new_st[EpochLo+:3],
+        freed_n,
+        arr_result & {4{s2_valid}},
+        release_cell & s2_valid,
+        skip & s2_valid,
+        skip_plane & s2_valid,
+        free_out & s2_valid,
+        drain_dec & s2_valid,
+        s2_valid && s2_kind == KindSync,
+        drain_add,
+        new_row[exp_n[OffsetW-1:0]] & s2_valid
+      }),
+      .q({
+        s3_valid,
+        s3_kind,
+        s3_win,
+        s3_seq,
+        s3_epoch,
+        s3_freed,
+        s3_arr_result,
+        s3_release,
+        s3_skip,
+        s3_skip_plane,
+        s3_free_out,
+        s3_drain_dec,
+        s3_sync_q,
+        s3_drain_add,
+        s3_head_q
+      }),
+      .err(ctl_err[5])
+  );
+
+  rsf_preg #(
+      .WIDTH(StateW + RSF_WINDOW)
+  ) u_s3_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (s2_valid),
+      .d    ({new_st, new_row}),
+      .q    ({s3_state_q, s3_row_q}),
+      .err  (ctl_err[6])
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_WINDOW)
+  ) u_s3_flush (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (s2_valid && s2_kind == KindSync),
+      .d    (row),
+      .q    (s3_flush_row_q),
+      .err  (ctl_err[7])
+  );
+
+  assign s3_flush_row = s3_flush_row_q & {RSF_WINDOW{s3_sync_q}};
+
+  // The two writes before the current one
+  rsf_preg #(
+      .WIDTH(2 * (1 + RSF_WIN_W + StateW))
+  ) u_hist (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({w4_ctl_q, w4_state_q, s3_valid, s3_win, s3_state_q}),
+      .q    ({w5_ctl_q, w5_state_q, w4_ctl_q, w4_state_q}),
+      .err  (ctl_err[8])
+  );
+
+  // Presence rows and head bits
+  generate
+    for (w = 0; w < RSF_NUM_WIN; w = w + 1) begin : g_row
+      rsf_preg #(
+          .WIDTH(RSF_WINDOW)
+      ) u_present (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (lat),
+          .en   (s3_valid && s3_win == w),
+          .d    (s3_row_q),
+          .q    (present_bus[w*RSF_WINDOW+:RSF_WINDOW]),
+          .err  (present_err[w])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    head_d = head_q;
+    if (s3_valid) begin
+      head_d[s3_win] = s3_head_q;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_WIN)
+  ) u_head (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (head_d),
+      .q    (head_q),
+      .err  (head_err)
+  );
+
+  assign tv_err       = |cmp_err;
+  assign ecc_single   = s2_valid & (state_single | copy_single);
+  assign ecc_double_q = state_double_q | copy_double_q;
+  assign err          = (|ctl_err) | (|present_err) | head_err | arb_err | state_err | copy_err;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_wpipe = ^{rel_grant_unused, cmp_done_unused, cmp_behind_unused, cmp_equal_unused};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
