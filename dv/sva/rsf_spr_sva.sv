@@ -4,63 +4,160 @@ module rsf_spr_sva (
     input logic         rst_n,
     input logic         csr_enable,
     input logic [  3:0] csr_plane_mask,
+    input logic [ 47:0] cal_time,
     input logic [  4:0] cal_phase,
+    input logic         cal_locked,
+    input logic [ 31:0] cal_entry,
     input logic         sm_kill,
-    input logic [767:0] ing_voq_cells,
     input logic         ing_cell_valid,
     input logic [  1:0] ing_cell_tag,
     input logic         spr_pop_valid,
     input logic [  5:0] spr_pop_voq,
-    input logic         spr_sent_valid,
-    input logic [  5:0] spr_sent_voq,
+    input logic         spr_go_valid,
+    input logic [  5:0] spr_go_voq,
+    input logic         crd_go_done,
+    input logic         crd_go_ok,
+    input logic [ 11:0] crd_go_seq,
+    input logic [  5:0] crd_go_len,
     input logic         crd_ctl_valid,
     input logic [  3:0] crd_ctl_peer,
-    input logic [495:0] crd_ctl_payload,
     input logic         spr_ctl_ready,
     input logic         spr_rx_valid,
     input logic         rob_rx_ready,
     input logic [  1:0] spr_rx_plane,
     input logic [ 63:0] spr_rx_hdr,
     input logic [511:0] spr_rx_data,
+    input logic         spr_ctl_rx_valid,
+    input logic         spr_stamp_valid,
+    input logic [  3:0] spr_stamp_src,
+    input logic [ 23:0] spr_stamp_ts,
+    input logic [127:0] pl_tx_data,
     input logic [  3:0] pl_tx_valid,
     input logic [  3:0] pl_rx_credit,
     input logic [  3:0] spr_plane_up,
     input logic [  3:0] spr_plane_active,
+    input logic [  3:0] spr_plane_rx_mask,
     input logic [  4:0] spr_drop_evt,
-    input logic         ld_data,
+    input logic         ld_valid,
+    input logic [  1:0] ld_kind,
     input logic [  1:0] ld_plane,
     input logic [  5:0] ld_voq,
+    input logic [ 11:0] ld_seq,
+    input logic         load_any,
     input logic [  3:0] load,
+    input logic [511:0] load_payload,
     input logic [  3:0] tx_credit_avail,
     input logic [ 63:0] peer_rx_mask,
     input logic [  3:0] head_grant,
     input logic [  3:0] head_valid
 );
 
+  localparam logic [1:0] KindCredit = 2'd0;
+  localparam logic [1:0] KindSched = 2'd1;
+  localparam int GoLat = 4;
+  localparam int PopLat = 3;
+  localparam int DecisionToLoad = 4;
+  localparam int CellBeats = 18;
+
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  logic [ 3:0][ 3:0] active_history;
-  logic [ 3:0][63:0] mask_history;
-  logic [ 3:0]       active_at_decision;
-  logic [63:0]       mask_at_decision;
+  // Decision-time history, the decision is four cycles before the load
+  logic [DecisionToLoad-1:0][ 3:0] active_history;
+  logic [DecisionToLoad-1:0][63:0] mask_history;
+  logic [DecisionToLoad-1:0][31:0] entry_history;
+  logic [DecisionToLoad-1:0]       locked_history;
 
   always_ff @(posedge clk) begin
-    active_history <= {active_history[2:0], spr_plane_active};
-    mask_history   <= {mask_history[2:0], peer_rx_mask};
+    active_history <= {active_history[DecisionToLoad-2:0], spr_plane_active};
+    mask_history   <= {mask_history[DecisionToLoad-2:0], peer_rx_mask};
+    entry_history  <= {entry_history[DecisionToLoad-2:0], cal_entry};
+    locked_history <= {locked_history[DecisionToLoad-2:0], cal_locked};
   end
 
-  assign active_at_decision = active_history[3];
-  assign mask_at_decision   = mask_history[3];
+  // Reference of the granted credit packets, in go order
+  typedef struct packed {
+    logic [5:0]  voq;
+    logic [11:0] seq;
+    logic [5:0]  len;
+  } grant_t;
 
-  // Pop toward ing and sequence use toward crd
-  a_sent_with_pop :
-  assert property (spr_pop_valid == spr_sent_valid && (!spr_pop_valid || spr_sent_voq == spr_pop_voq));
+  grant_t       granted_q        [$];
+  logic         go_outstanding_q;
+  logic   [5:0] go_voq_q;
+  logic   [5:0] sent_q;
+  logic         ld_credit;
+  logic         ld_sched;
+  logic   [1:0] granted_count;
+  grant_t       granted_head;
 
-  a_pop_not_empty :
-  assert property (spr_pop_valid |-> ing_voq_cells[12*spr_pop_voq+:12] != 12'd0);
+  always_comb begin
+    granted_count = 2'(granted_q.size() > 3 ? 3 : granted_q.size());
+    granted_head  = (granted_q.size() != 0) ? granted_q[0] : '0;
+  end
+
+  assign ld_credit = ld_valid && ld_kind == KindCredit;
+  assign ld_sched  = ld_valid && ld_kind == KindSched;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q.delete();
+      go_outstanding_q <= 1'b0;
+      go_voq_q         <= '0;
+      sent_q           <= '0;
+    end else if (!csr_enable) begin
+      granted_q.delete();
+      go_outstanding_q <= 1'b0;
+      sent_q           <= '0;
+    end else begin
+      if (spr_go_valid) begin
+        go_outstanding_q <= 1'b1;
+        go_voq_q         <= spr_go_voq;
+      end else if (crd_go_done) begin
+        go_outstanding_q <= 1'b0;
+      end
+      if (crd_go_done && crd_go_ok && go_outstanding_q && crd_go_len != 0) begin
+        granted_q.push_back('{voq: go_voq_q, seq: crd_go_seq, len: crd_go_len});
+      end
+      if (ld_credit && granted_q.size() != 0) begin
+        if (sent_q + 1'b1 == granted_q[0].len) begin
+          void'(granted_q.pop_front());
+          sent_q <= '0;
+        end else begin
+          sent_q <= sent_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Packet go toward crd
+  a_go_one_outstanding :
+  assert property (spr_go_valid |-> !go_outstanding_q);
+
+  a_go_answer :
+  assert property (spr_go_valid |-> ##GoLat crd_go_done);
+
+  a_go_done_expected :
+  assert property (crd_go_done |-> go_outstanding_q || !csr_enable);
+
+  a_go_at_most_two_granted :
+  assert property (granted_count <= 2'd2);
+
+  // Every credit cell belongs to a granted packet and takes the next number
+  a_credit_cell_granted :
+  assert property (ld_credit && csr_enable |-> granted_count != 2'd0);
+
+  a_credit_cell_numbered :
+  assert property (ld_credit && csr_enable && granted_count != 2'd0 |->
+                   ld_voq == granted_head.voq && ld_seq == granted_head.seq + 12'(sent_q));
+
+  // Pops toward ing
+  a_pop_reaches_load :
+  assert property (spr_pop_valid |-> ##PopLat ld_valid && ld_voq == $past(
+      spr_pop_voq, PopLat
+  ) && (ld_kind == KindCredit || ld_kind == KindSched));
 
   a_pop_spacing :
   assert property (spr_pop_valid |=> !(spr_pop_valid && spr_pop_voq == $past(
@@ -72,7 +169,7 @@ module rsf_spr_sva (
   )));
 
   a_cell_returned :
-  assert property (ld_data |-> ing_cell_valid && ing_cell_tag == ld_plane);
+  assert property ((ld_credit || ld_sched) |-> ing_cell_valid && ing_cell_tag == ld_plane);
 
   // Control cells from crd are held until taken
   // The payload carries absolute fields and is rebuilt every cycle, so only
@@ -83,7 +180,12 @@ module rsf_spr_sva (
   a_ctl_held :
   assert property (crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(crd_ctl_peer));
 
-  // Cells toward rob
+  a_ctl_masks :
+  assert property (spr_ctl_ready && load_any |->
+                   load_payload[318:315] == spr_plane_rx_mask &&
+                   load_payload[314:311] == spr_plane_active);
+
+  // Cells and stamps toward rob
   a_rx_held :
   assert property (spr_rx_valid && !rob_rx_ready |=> spr_rx_valid && $stable(
       spr_rx_plane
@@ -93,12 +195,25 @@ module rsf_spr_sva (
       spr_rx_data
   ));
 
+  a_stamp_with_control :
+  assert property (spr_stamp_valid == spr_ctl_rx_valid);
+
+  a_stamp_after_data :
+  assert property (spr_stamp_valid |-> !spr_rx_valid);
+
+  a_stamp_fields :
+  assert property (spr_stamp_valid |-> spr_stamp_src == spr_rx_hdr[59:56] &&
+                   spr_stamp_ts == spr_rx_hdr[39:16]);
+
   // Plane state
   a_active :
-  assert property (spr_plane_active == (spr_plane_up & csr_plane_mask));
+  assert property (spr_plane_active == (spr_plane_up & $past(csr_plane_mask)));
 
-  a_drop_single :
-  assert property ($onehot0(spr_drop_evt));
+  a_rx_mask :
+  assert property (spr_plane_rx_mask == spr_plane_active);
+
+  a_rx_drop_single :
+  assert property ($onehot0(spr_drop_evt[3:0]));
 
   a_kill :
   assert property (sm_kill |-> pl_tx_valid == 4'd0);
@@ -109,6 +224,31 @@ module rsf_spr_sva (
   a_head_pop :
   assert property ((head_grant & ~head_valid) == 4'd0);
 
+  a_one_load :
+  assert property ($onehot0(load));
+
+  // Beats on the wire and the stamp of beat 0
+  logic [3:0][4:0] beat_q;
+  logic [3:0]      beat0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else begin
+      for (int p = 0; p < 4; p++) begin
+        if (!pl_tx_valid[p]) beat_q[p] <= '0;
+        else beat_q[p] <= (beat_q[p] == 5'(CellBeats - 1)) ? 5'd0 : beat_q[p] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 4; p++) begin : g_beat0
+    assign beat0[p] = pl_tx_valid[p] && beat_q[p] == 5'd0;
+  end
+
+  a_one_start :
+  assert property ($onehot0(beat0));
+
   for (genvar p = 0; p < 4; p++) begin : g_plane
     a_cell_start_phase :
     assert property (load[p] |-> cal_phase == 5'(4 * p + 3));
@@ -117,49 +257,84 @@ module rsf_spr_sva (
     assert property (load[p] |-> tx_credit_avail[p]);
 
     a_cell_length :
-    assert property (load[p] |=> (pl_tx_valid[p] || sm_kill) [* 18]);
+    assert property (load[p] |=> (pl_tx_valid[p] || sm_kill) [* CellBeats]);
 
-    // The slot was chosen four cycles before the load
+    a_beat0_after_load :
+    assert property (beat0[p] |-> $past(load[p]));
+
+    a_stamp_high :
+    assert property (beat0[p] |-> pl_tx_data[32*p+:8] == cal_time[23:16]);
+
+    a_stamp_low :
+    assert property (beat0[p] ##1 pl_tx_valid[p] |-> pl_tx_data[32*p+16+:16] == $past(
+        cal_time[15:0]
+    ));
+
     a_data_on_shared_plane :
-    assert property (load[p] && ld_data |-> active_at_decision[p] && mask_at_decision[4*ld_voq[5:2]+p]);
+    assert property (load[p] && (ld_credit || ld_sched) |->
+                     active_history[DecisionToLoad-1][p] &&
+                     mask_history[DecisionToLoad-1][4*ld_voq[5:2]+p]);
+
+    // A scheduled cell goes only in a slot whose calendar entry names it
+    a_sched_own_slot :
+    assert property (ld_sched && ld_plane == 2'(p) |->
+                     locked_history[DecisionToLoad-1] &&
+                     entry_history[DecisionToLoad-1][8*p+6] &&
+                     entry_history[DecisionToLoad-1][8*p+:4] == ld_voq[5:2] &&
+                     entry_history[DecisionToLoad-1][8*p+4+:2] == ld_voq[1:0]);
   end
 
 endmodule
 
 bind rsf_spr rsf_spr_sva u_spr_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .csr_enable      (csr_enable),
-    .csr_plane_mask  (csr_plane_mask),
-    .cal_phase       (cal_phase),
-    .sm_kill         (sm_kill),
-    .ing_voq_cells   (ing_voq_cells),
-    .ing_cell_valid  (ing_cell_valid),
-    .ing_cell_tag    (ing_cell_tag),
-    .spr_pop_valid   (spr_pop_valid),
-    .spr_pop_voq     (spr_pop_voq),
-    .spr_sent_valid  (spr_sent_valid),
-    .spr_sent_voq    (spr_sent_voq),
-    .crd_ctl_valid   (crd_ctl_valid),
-    .crd_ctl_peer    (crd_ctl_peer),
-    .crd_ctl_payload (crd_ctl_payload),
-    .spr_ctl_ready   (spr_ctl_ready),
-    .spr_rx_valid    (spr_rx_valid),
-    .rob_rx_ready    (rob_rx_ready),
-    .spr_rx_plane    (spr_rx_plane),
-    .spr_rx_hdr      (spr_rx_hdr),
-    .spr_rx_data     (spr_rx_data),
-    .pl_tx_valid     (pl_tx_valid),
-    .pl_rx_credit    (pl_rx_credit),
-    .spr_plane_up    (spr_plane_up),
-    .spr_plane_active(spr_plane_active),
-    .spr_drop_evt    (spr_drop_evt),
-    .ld_data         (ld_data),
-    .ld_plane        (ld_plane),
-    .ld_voq          (ld_voq),
-    .load            (load),
-    .tx_credit_avail (tx_credit_avail),
-    .peer_rx_mask    (peer_rx_mask),
-    .head_grant      (head_grant),
-    .head_valid      (head_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .csr_enable       (csr_enable),
+    .csr_plane_mask   (csr_plane_mask),
+    .cal_time         (cal_time),
+    .cal_phase        (cal_phase),
+    .cal_locked       (cal_locked),
+    .cal_entry        (cal_entry),
+    .sm_kill          (sm_kill),
+    .ing_cell_valid   (ing_cell_valid),
+    .ing_cell_tag     (ing_cell_tag),
+    .spr_pop_valid    (spr_pop_valid),
+    .spr_pop_voq      (spr_pop_voq),
+    .spr_go_valid     (spr_go_valid),
+    .spr_go_voq       (spr_go_voq),
+    .crd_go_done      (crd_go_done),
+    .crd_go_ok        (crd_go_ok),
+    .crd_go_seq       (crd_go_seq),
+    .crd_go_len       (crd_go_len),
+    .crd_ctl_valid    (crd_ctl_valid),
+    .crd_ctl_peer     (crd_ctl_peer),
+    .spr_ctl_ready    (spr_ctl_ready),
+    .spr_rx_valid     (spr_rx_valid),
+    .rob_rx_ready     (rob_rx_ready),
+    .spr_rx_plane     (spr_rx_plane),
+    .spr_rx_hdr       (spr_rx_hdr),
+    .spr_rx_data      (spr_rx_data),
+    .spr_ctl_rx_valid (spr_ctl_rx_valid),
+    .spr_stamp_valid  (spr_stamp_valid),
+    .spr_stamp_src    (spr_stamp_src),
+    .spr_stamp_ts     (spr_stamp_ts),
+    .pl_tx_data       (pl_tx_data),
+    .pl_tx_valid      (pl_tx_valid),
+    .pl_rx_credit     (pl_rx_credit),
+    .spr_plane_up     (spr_plane_up),
+    .spr_plane_active (spr_plane_active),
+    .spr_plane_rx_mask(spr_plane_rx_mask),
+    .spr_drop_evt     (spr_drop_evt),
+    .ld_valid         (ld_valid),
+    .ld_kind          (ld_kind),
+    .ld_plane         (ld_plane),
+    .ld_voq           (ld_voq),
+    .ld_seq           (ld_seq),
+    .load_any         (load_any),
+    .load             (load),
+    .load_payload     (load_payload),
+    .tx_credit_avail  (tx_credit_avail),
+    .peer_rx_mask     (peer_rx_mask),
+    .head_grant       (head_grant),
+    .head_valid       (head_valid)
 );

@@ -1,9 +1,9 @@
 // Plane links with their transmitters, receivers and plane health. The load
 // stage here builds the header and payload of the cell the selector picked
 // for a slot. Received cells are checked per plane and leave one per cycle,
-// data cells to rob and control cells to crd. Every control cell we send
-// carries our active plane mask, and we spray data to a peer only on planes
-// that are active at both ends.
+// data cells to rob and control cells to crd, each control cell with its
+// stamp to rob. Every control cell we send carries our receive and transmit
+// plane masks, and we send data to a peer only on planes in its receive mask.
 module rsf_spr (
     input  wire         clk,
     input  wire         rst_n,
@@ -26,9 +26,8 @@ module rsf_spr (
     input  wire [  9:0] cal_slot,
     input  wire         cal_locked,
     input  wire [ 31:0] cal_entry,
-    input  wire [767:0] ing_voq_cells,
-    input  wire [383:0] ing_voq_head_len,
-    input  wire [ 63:0] ing_voq_head_sched,
+    input  wire [ 63:0] ing_voq_nonempty,
+    input  wire [ 63:0] ing_voq_sched,
     input  wire         ing_cell_valid,
     input  wire [  1:0] ing_cell_tag,
     input  wire [511:0] ing_cell_data,
@@ -39,16 +38,23 @@ module rsf_spr (
     output wire         spr_pop_valid,
     output wire [  5:0] spr_pop_voq,
     output wire [  1:0] spr_pop_tag,
+    output wire         spr_go_valid,
+    output wire [  5:0] spr_go_voq,
+    input  wire         crd_go_done,
+    input  wire         crd_go_ok,
+    input  wire [ 11:0] crd_go_seq,
+    input  wire [  5:0] crd_go_len,
     input  wire [ 63:0] crd_voq_elig,
-    input  wire [767:0] crd_voq_next_seq,
     input  wire         crd_quiet,
+    input  wire         crd_peer_upd_valid,
+    input  wire [  3:0] crd_peer_upd_peer,
+    input  wire [  3:0] crd_peer_upd_rx_mask,
+    input  wire [  3:0] crd_peer_upd_tx_mask,
     input  wire         crd_ctl_valid,
     input  wire [  3:0] crd_ctl_peer,
     input  wire [  3:0] crd_ctl_plane_mask,
     input  wire [495:0] crd_ctl_payload,
     output wire         spr_ctl_ready,
-    output wire         spr_sent_valid,
-    output wire [  5:0] spr_sent_voq,
     output wire         spr_rx_valid,
     output wire [  1:0] spr_rx_plane,
     output wire [ 63:0] spr_rx_hdr,
@@ -58,7 +64,12 @@ module rsf_spr (
     output wire [  3:0] spr_ctl_rx_src,
     output wire [ 11:0] spr_ctl_rx_seq,
     output wire [495:0] spr_ctl_rx_payload,
+    output wire         spr_stamp_valid,
+    output wire [  3:0] spr_stamp_src,
+    output wire [  1:0] spr_stamp_plane,
+    output wire [ 23:0] spr_stamp_ts,
     output wire [  3:0] spr_plane_up,
+    output wire [  3:0] spr_plane_rx_mask,
     output wire [  3:0] spr_plane_active,
     output wire [  4:0] spr_drop_evt,
     output wire [  3:0] spr_tx_cell_evt,
@@ -98,10 +109,14 @@ module rsf_spr (
   localparam integer DropCtlCrc = RSF_DROP_RX_CTL_CRC - RSF_DROP_RX_HDR_CRC;
   localparam integer DropMisroute = RSF_DROP_RX_MISROUTE - RSF_DROP_RX_HDR_CRC;
   localparam integer DropSrcDisabled = RSF_DROP_RX_SRC_DISABLED - RSF_DROP_RX_HDR_CRC;
+  localparam integer DropSchedMiss = RSF_DROP_TX_SCHED_MISS - RSF_DROP_RX_HDR_CRC;
 
   // Plane state
   wire    [              Planes-1:0] plane_up;
+  wire    [              Planes-1:0] plane_up_q;
   wire    [              Planes-1:0] plane_active;
+  wire    [              Planes-1:0] rx_mask_q;
+  wire                               plane_err;
   wire    [              Planes-1:0] link_restart;
   wire    [              Planes-1:0] tx_credit_avail;
   wire    [              Planes-1:0] tx_stall;
@@ -122,6 +137,8 @@ module rsf_spr (
   wire    [           RSF_SEQ_W-1:0] ld_seq;
   wire                               sel_err;
   wire                               ld_data;
+  wire                               ld_cell;
+  wire                               sched_miss;
   wire                               ld_ctrl;
   wire                               ld_keepalive;
   wire                               load_any;
@@ -178,6 +195,8 @@ module rsf_spr (
   wire    [       RSF_SPR_NDROP-1:0] drop_q;
   wire    [              Planes-1:0] rx_cell_d;
   wire    [              Planes-1:0] rx_cell_q;
+  wire    [              Planes-1:0] tx_cell_q;
+  wire                               tx_ctl_q;
   wire                               crc_fail_d;
   wire                               crc_fail_q;
   wire                               event_err;
@@ -190,25 +209,36 @@ module rsf_spr (
 
   genvar g;
 
-  // Calendar and scheduled-queue inputs stay unused until scheduled cells are
-  // sent. The plane mask field of crd's payload is replaced by ours, and
-  // there is no checked comparator here for the test request.
+  // The mask fields of crd's payload are replaced by ours, the peer transmit
+  // mask is for rob alone, and there is no checked comparator here for the
+  // test request.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{
     cal_time[RSF_TIME_W-1:RSF_TS_W],
     cal_slot,
-    cal_locked,
-    cal_entry,
-    ing_voq_cells,
-    ing_voq_head_sched,
-    crd_ctl_payload[RSF_CTL_RXMASK_HI:RSF_CTL_RXMASK_LO],
+    crd_ctl_payload[RSF_CTL_RXMASK_HI:RSF_CTL_TXMASK_LO],
+    crd_peer_upd_tx_mask,
     sm_tv_req
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign plane_active     = plane_up & csr_plane_mask;
-  assign spr_plane_up     = plane_up;
-  assign spr_plane_active = plane_active;
+  // Plane state as seen by the rest of the block. With one state per plane
+  // the receive and transmit masks are the same planes.
+  rsf_preg #(
+      .WIDTH(3 * Planes)
+  ) u_plane_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({plane_up, plane_up & csr_plane_mask, plane_up & csr_plane_mask}),
+      .q    ({plane_up_q, plane_active, rx_mask_q}),
+      .err  (plane_err)
+  );
+
+  assign spr_plane_up      = plane_up_q;
+  assign spr_plane_active  = plane_active;
+  assign spr_plane_rx_mask = rx_mask_q;
 
   // Slot selection
   rsf_spr_sel u_sel (
@@ -219,13 +249,21 @@ module rsf_spr (
       .csr_enable        (csr_enable),
       .csr_class_mode    (csr_class_mode),
       .cal_phase         (cal_phase),
+      .cal_locked        (cal_locked),
+      .cal_entry         (cal_entry),
+      .ing_voq_nonempty  (ing_voq_nonempty),
+      .ing_voq_sched     (ing_voq_sched),
+      .ing_cell_valid    (ing_cell_valid),
+      .ing_cell_eop      (ing_cell_eop),
       .crd_voq_elig      (crd_voq_elig),
-      .crd_voq_next_seq  (crd_voq_next_seq),
+      .crd_go_done       (crd_go_done),
+      .crd_go_ok         (crd_go_ok),
+      .crd_go_seq        (crd_go_seq),
+      .crd_go_len        (crd_go_len),
       .crd_quiet         (crd_quiet),
       .crd_ctl_valid     (crd_ctl_valid),
       .crd_ctl_peer      (crd_ctl_peer),
       .crd_ctl_plane_mask(crd_ctl_plane_mask),
-      .ing_voq_head_len  (ing_voq_head_len),
       .plane_active      (plane_active),
       .tx_credit_avail   (tx_credit_avail),
       .tx_ka_due         (tx_ka_due),
@@ -234,26 +272,28 @@ module rsf_spr (
       .spr_pop_valid     (spr_pop_valid),
       .spr_pop_voq       (spr_pop_voq),
       .spr_pop_tag       (spr_pop_tag),
-      .spr_sent_valid    (spr_sent_valid),
-      .spr_sent_voq      (spr_sent_voq),
+      .spr_go_valid      (spr_go_valid),
+      .spr_go_voq        (spr_go_voq),
       .ld_valid          (ld_valid),
       .ld_plane          (ld_plane),
       .ld_kind           (ld_kind),
       .ld_voq            (ld_voq),
       .ld_seq            (ld_seq),
+      .sched_miss        (sched_miss),
       .sel_err           (sel_err)
   );
 
   // Load stage, three cycles after the slot start
   assign ld_data = ld_valid && (ld_kind == RSF_KIND_CREDIT);
+  assign ld_cell = ld_data || (ld_valid && (ld_kind == RSF_KIND_SCHED));
   assign ld_ctrl = ld_valid && (ld_kind == RSF_KIND_CTRL);
   assign ld_keepalive = ld_valid && (ld_kind == RSF_KIND_KEEPALIVE);
 
-  // An uncorrectable cell is not sent and its slot stays empty, but crd
-  // already counted its sequence number at the pop
+  // An uncorrectable cell is not sent and its slot stays empty, but its
+  // sequence number was used at the pop
   assign load_any     = csr_enable &&
                         (ld_ctrl || ld_keepalive ||
-                         (ld_data && ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane)));
+                         (ld_cell && ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane)));
 
   generate
     for (g = 0; g < Planes; g = g + 1) begin : g_load
@@ -267,8 +307,9 @@ module rsf_spr (
   // Control and keepalive bodies share one CRC-16 generator
   assign ctl_body = {
     crd_ctl_payload[RSF_CTL_BODY_W-1:RSF_CTL_RXMASK_HI+1],
+    rx_mask_q,
     plane_active,
-    crd_ctl_payload[RSF_CTL_RXMASK_LO-1:0]
+    crd_ctl_payload[RSF_CTL_TXMASK_LO-1:0]
   };
   assign ka_body = {{KaHighW{1'b0}}, ld_ka_count, {KaPadW{1'b0}}, ld_plane};
   assign tx_body = ld_ctrl ? ctl_body : ka_body;
@@ -281,18 +322,16 @@ module rsf_spr (
       .crc (tx_crc16)
   );
 
-  assign load_payload = ld_data ? ing_cell_data : {tx_crc16, tx_body};
+  assign load_payload = ld_cell ? ing_cell_data : {tx_crc16, tx_body};
 
   assign load_hdr_top = ld_ctrl ? {crd_ctl_peer, csr_ep_id, ClassZero, RSF_KIND_CTRL, ctl_seq_peer} :
                         ld_keepalive ? {csr_ep_id, csr_ep_id, ClassZero, RSF_KIND_KEEPALIVE, {RSF_SEQ_W{1'b0}}} :
                         {ld_voq[RSF_VOQ_W-1:RSF_CLASS_W], csr_ep_id, ld_voq[RSF_CLASS_W-1:0],
-                         RSF_KIND_CREDIT, ld_seq};
+                         ld_kind, ld_seq};
 
-  assign load_flags = ld_data ? {ing_cell_sop, ing_cell_eop, ing_cell_size} : SingleCellFlags;
+  assign load_flags = ld_cell ? {ing_cell_sop, ing_cell_eop, ing_cell_size} : SingleCellFlags;
 
   assign spr_ctl_ready = ld_ctrl;
-  assign spr_tx_ctl_evt = ld_ctrl && load_any;
-  assign spr_tx_cell_evt = ld_data ? load : {Planes{1'b0}};
 
   // Control sequence per peer
   generate
@@ -478,6 +517,13 @@ module rsf_spr (
   assign spr_ctl_rx_seq     = out_hdr_q[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO];
   assign spr_ctl_rx_payload = out_data_q[RSF_CTL_BODY_W-1:0];
 
+  // A control cell only leaves once the data cell ahead of it has been
+  // accepted by rob, so its stamp keeps the plane's order
+  assign spr_stamp_valid    = ctl_valid_q;
+  assign spr_stamp_src      = out_hdr_q[RSF_HDR_SRC_HI:RSF_HDR_SRC_LO];
+  assign spr_stamp_plane    = out_plane_q;
+  assign spr_stamp_ts       = out_hdr_q[RSF_HDR_TS_HI:RSF_HDR_TS_LO];
+
   // Receive plane masks of our peers, all planes until told otherwise
   generate
     for (g = 0; g < RSF_NUM_EP; g = g + 1) begin : g_peer_mask
@@ -488,8 +534,8 @@ module rsf_spr (
           .clk  (clk),
           .rst_n(rst_n),
           .lat  (sm_latent),
-          .en   (ctl_valid_q && (spr_ctl_rx_src == g)),
-          .d    (out_data_q[RSF_CTL_RXMASK_HI:RSF_CTL_RXMASK_LO]),
+          .en   (crd_peer_upd_valid && (crd_peer_upd_peer == g)),
+          .d    (crd_peer_upd_rx_mask),
           .q    (peer_rx_mask[Planes*g+:Planes]),
           .err  (peer_mask_err[g])
       );
@@ -505,6 +551,7 @@ module rsf_spr (
       drop_d[DropMisroute]    = (grant_action == ActMisroute);
       drop_d[DropSrcDisabled] = (grant_action == ActSrcDisabled);
     end
+    drop_d[DropSchedMiss] = sched_miss;
   end
 
   assign rx_cell_d = (grant_action == ActData) ? head_grant : {Planes{1'b0}};
@@ -512,23 +559,25 @@ module rsf_spr (
                                     ((grant_action == ActHdrCrc) && head_frame_ok[grant_plane]));
 
   rsf_preg #(
-      .WIDTH(RSF_SPR_NDROP + Planes + 1)
+      .WIDTH(RSF_SPR_NDROP + 2 * Planes + 2)
   ) u_events (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({drop_d, rx_cell_d, crc_fail_d}),
-      .q    ({drop_q, rx_cell_q, crc_fail_q}),
+      .d    ({drop_d, rx_cell_d, crc_fail_d, ld_cell ? load : {Planes{1'b0}}, ld_ctrl && load_any}),
+      .q    ({drop_q, rx_cell_q, crc_fail_q, tx_cell_q, tx_ctl_q}),
       .err  (event_err)
   );
 
   assign spr_drop_evt = drop_q;
   assign spr_rx_cell_evt = rx_cell_q;
+  assign spr_tx_cell_evt = tx_cell_q;
+  assign spr_tx_ctl_evt = tx_ctl_q;
   assign spr_rx_ctl_evt = ctl_valid_q;
 
   // Checkers
-  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | (|tx_err) |
+  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
                                    (|peer_mask_err);
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;

@@ -1,50 +1,60 @@
 // Slot selector for the four plane transmitters. We decide one cycle before
-// each slot start, so the pop leaves from flops, and the choice travels down
-// a short pipeline to the load three cycles later. A slot carries a control
-// cell first, then a due keepalive, then the next cell of the credit packet
-// being sprayed, and data only goes on planes the destination can hear.
+// each slot start, pop in the slot start cycle, and the choice travels down a
+// short pipeline to the load three cycles later. A slot carries its calendar's
+// scheduled cell first, then an urgent keepalive, a control cell, the next
+// cell of the credit packet in progress, or an idle keepalive. Credit packets
+// start only on a go from rsf_crd, and one go is outstanding at a time.
 module rsf_spr_sel (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         sm_latent,
-    input  wire         sm_kill,
-    input  wire         csr_enable,
-    input  wire [  7:0] csr_class_mode,
-    input  wire [  4:0] cal_phase,
-    input  wire [ 63:0] crd_voq_elig,
-    input  wire [767:0] crd_voq_next_seq,
-    input  wire         crd_quiet,
-    input  wire         crd_ctl_valid,
-    input  wire [  3:0] crd_ctl_peer,
-    input  wire [  3:0] crd_ctl_plane_mask,
-    input  wire [383:0] ing_voq_head_len,
-    input  wire [  3:0] plane_active,
-    input  wire [  3:0] tx_credit_avail,
-    input  wire [  3:0] tx_ka_due,
-    input  wire [  3:0] rx_quiet,
-    input  wire [ 63:0] peer_rx_mask,
-    output wire         spr_pop_valid,
-    output wire [  5:0] spr_pop_voq,
-    output wire [  1:0] spr_pop_tag,
-    output wire         spr_sent_valid,
-    output wire [  5:0] spr_sent_voq,
-    output wire         ld_valid,
-    output wire [  1:0] ld_plane,
-    output wire [  1:0] ld_kind,
-    output wire [  5:0] ld_voq,
-    output wire [ 11:0] ld_seq,
-    output wire         sel_err
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        sm_latent,
+    input  wire        sm_kill,
+    input  wire        csr_enable,
+    input  wire [ 7:0] csr_class_mode,
+    input  wire [ 4:0] cal_phase,
+    input  wire        cal_locked,
+    input  wire [31:0] cal_entry,
+    input  wire [63:0] ing_voq_nonempty,
+    input  wire [63:0] ing_voq_sched,
+    input  wire        ing_cell_valid,
+    input  wire        ing_cell_eop,
+    input  wire [63:0] crd_voq_elig,
+    input  wire        crd_go_done,
+    input  wire        crd_go_ok,
+    input  wire [11:0] crd_go_seq,
+    input  wire [ 5:0] crd_go_len,
+    input  wire        crd_quiet,
+    input  wire        crd_ctl_valid,
+    input  wire [ 3:0] crd_ctl_peer,
+    input  wire [ 3:0] crd_ctl_plane_mask,
+    input  wire [ 3:0] plane_active,
+    input  wire [ 3:0] tx_credit_avail,
+    input  wire [ 3:0] tx_ka_due,
+    input  wire [ 3:0] rx_quiet,
+    input  wire [63:0] peer_rx_mask,
+    output wire        spr_pop_valid,
+    output wire [ 5:0] spr_pop_voq,
+    output wire [ 1:0] spr_pop_tag,
+    output wire        spr_go_valid,
+    output wire [ 5:0] spr_go_voq,
+    output wire        ld_valid,
+    output wire [ 1:0] ld_plane,
+    output wire [ 1:0] ld_kind,
+    output wire [ 5:0] ld_voq,
+    output wire [11:0] ld_seq,
+    output wire        sched_miss,
+    output wire        sel_err
 );
 
   `include "rsf_params.vh"
   `include "rsf_cell.vh"
+  `include "rsf_regs.vh"
 
   localparam integer KindW = 2;
-  localparam integer StageW = 1 + RSF_PLANE_W + KindW + RSF_VOQ_W;
-  localparam integer StageSeqW = StageW + RSF_SEQ_W;
-  localparam integer HoldW = 3;
+  localparam integer StageW = 2 + RSF_PLANE_W + KindW + RSF_VOQ_W + RSF_SEQ_W;
   localparam integer LenW = RSF_SIZE_W;
-  localparam [HoldW-1:0] HoldCycles = 3'd6;
+  localparam integer HoldW = 3;
+  localparam [HoldW-1:0] EopHoldCycles = 3'd4;
   localparam integer DecisionLead = 1;
   localparam integer Phase0Num = RSF_SLOT_CYCLES - DecisionLead;
   localparam integer Phase1Num = RSF_PLANE_OFFSET - DecisionLead;
@@ -54,61 +64,117 @@ module rsf_spr_sel (
   localparam [RSF_PHASE_W-1:0] DecidePhase1 = Phase1Num[RSF_PHASE_W-1:0];
   localparam [RSF_PHASE_W-1:0] DecidePhase2 = Phase2Num[RSF_PHASE_W-1:0];
   localparam [RSF_PHASE_W-1:0] DecidePhase3 = Phase3Num[RSF_PHASE_W-1:0];
+  localparam integer EntryValidBit = 6;
+  localparam [LenW-1:0] LenOne = 1;
 
-  wire                         decide;
-  reg     [   RSF_PLANE_W-1:0] plane;
-  wire                         can_send;
-  wire                         want_ctl;
-  wire                         want_data;
-  wire                         take_ctl;
-  wire                         take_ka;
-  wire                         ka_urgent;
-  wire                         take_data;
-  wire                         take_new;
-  wire                         ctl_busy;
-  wire    [RSF_NUM_PLANES-1:0] ctl_peer_mask;
-  wire                         ctl_plane_ok;
-  wire                         data_allowed;
+  // Slot decision
+  wire                          decide;
+  reg     [    RSF_PLANE_W-1:0] plane;
+  wire                          slot_open;
+  wire                          can_send;
+  wire                          want_ctl;
+  wire                          want_data;
+  wire                          take_ctl;
+  wire                          take_ka;
+  wire                          take_data;
+  wire                          ka_urgent;
+  wire                          ctl_busy;
+  wire    [ RSF_NUM_PLANES-1:0] ctl_peer_mask;
+  wire                          ctl_plane_ok;
+  reg     [          KindW-1:0] kind_d;
 
-  // Packet state
-  wire                         pkt_active_q;
-  reg                          pkt_active_d;
-  wire    [     RSF_VOQ_W-1:0] pkt_voq_q;
-  reg     [     RSF_VOQ_W-1:0] pkt_voq_d;
-  wire    [          LenW-1:0] pkt_left_q;
-  reg     [          LenW-1:0] pkt_left_d;
-  wire    [         HoldW-1:0] hold_q;
-  wire    [         HoldW-1:0] hold_d;
+  // Scheduled slot
+  wire    [RSF_CAL_ENTRY_W-1:0] entry;
+  wire    [      RSF_VOQ_W-1:0] entry_voq;
+  wire    [       RSF_EP_W-1:0] entry_dest;
+  wire                          entry_in_flight;
+  wire                          entry_returning;
+  wire                          entry_held;
+  wire                          sched_head;
+  wire                          sched_want;
+  wire                          sched_path_ok;
+  wire                          take_sched;
 
-  // Arbitration
-  reg     [   RSF_NUM_VOQ-1:0] gc_voq;
-  reg     [   RSF_NUM_VOQ-1:0] dest_ok;
-  reg     [   RSF_NUM_VOQ-1:0] blocked;
-  wire    [   RSF_NUM_VOQ-1:0] request;
-  wire    [   RSF_NUM_VOQ-1:0] gc_grant;
-  wire    [   RSF_NUM_VOQ-1:0] be_grant;
-  wire    [     RSF_VOQ_W-1:0] gc_idx;
-  wire    [     RSF_VOQ_W-1:0] be_idx;
-  wire                         gc_any;
-  wire                         be_any;
-  wire    [     RSF_VOQ_W-1:0] pick_voq;
-  wire    [   RSF_NUM_VOQ-1:0] pick_grant;
-  reg     [          LenW-1:0] pick_len;
-  wire    [      RSF_EP_W-1:0] pkt_dest;
+  // Scheduled packets in progress
+  wire    [    RSF_NUM_VOQ-1:0] open_q;
+  reg     [    RSF_NUM_VOQ-1:0] open_d;
+  wire                          open_update;
+  wire    [      RSF_VOQ_W-1:0] hold_voq_q;
+  wire    [          HoldW-1:0] hold_count_q;
+  wire    [          HoldW-1:0] hold_count_d;
+  wire                          hold_start;
+  wire                          sched_return;
+
+  // Scheduled sequence table
+  reg     [        RSF_SEQ_W:0] seq_table_q     [0:RSF_NUM_VOQ-1];
+  wire    [    RSF_NUM_VOQ-1:0] seq_written_q;
+  wire    [    RSF_NUM_VOQ-1:0] seq_written_d;
+  wire    [        RSF_SEQ_W:0] seq_word;
+  wire    [      RSF_SEQ_W-1:0] sched_seq;
+  wire    [      RSF_SEQ_W-1:0] sched_seq_next;
+  wire                          seq_use;
+  wire                          seq_parity_err;
+
+  // Credit packet in progress and the one granted behind it
+  wire                          pkt_active_q;
+  reg                           pkt_active_d;
+  wire    [      RSF_VOQ_W-1:0] pkt_voq_q;
+  reg     [      RSF_VOQ_W-1:0] pkt_voq_d;
+  wire    [      RSF_SEQ_W-1:0] pkt_seq_q;
+  reg     [      RSF_SEQ_W-1:0] pkt_seq_d;
+  wire    [           LenW-1:0] pkt_left_q;
+  reg     [           LenW-1:0] pkt_left_d;
+  wire                          next_valid_q;
+  reg                           next_valid_d;
+  wire    [      RSF_VOQ_W-1:0] next_voq_q;
+  wire    [      RSF_SEQ_W-1:0] next_seq_q;
+  wire    [           LenW-1:0] next_len_q;
+  wire                          pkt_last;
+  wire                          go_granted;
+  wire    [       RSF_EP_W-1:0] pkt_dest;
+
+  // Go request
+  reg     [    RSF_NUM_VOQ-1:0] gc_voq;
+  reg     [    RSF_NUM_VOQ-1:0] dest_reachable;
+  reg     [    RSF_NUM_VOQ-1:0] current_voq;
+  wire    [    RSF_NUM_VOQ-1:0] request;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [    RSF_NUM_VOQ-1:0] unused_gc_grant;
+  wire    [    RSF_NUM_VOQ-1:0] unused_be_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      RSF_VOQ_W-1:0] gc_idx;
+  wire    [      RSF_VOQ_W-1:0] be_idx;
+  wire                          gc_any;
+  wire                          be_any;
+  wire                          go_issue;
+  wire                          go_valid_q;
+  wire                          go_busy_q;
+  wire                          go_busy_d;
+  wire    [      RSF_VOQ_W-1:0] go_voq_q;
 
   // Pipeline
-  reg     [         KindW-1:0] kind_d;
-  wire    [        StageW-1:0] stage_s1;
-  wire    [     StageSeqW-1:0] stage_s2;
-  wire    [     StageSeqW-1:0] stage_s3;
-  wire    [     StageSeqW-1:0] stage_s4;
-  wire                         valid_s1;
-  wire    [   RSF_PLANE_W-1:0] plane_s1;
-  wire    [         KindW-1:0] kind_s1;
-  wire    [     RSF_VOQ_W-1:0] voq_s1;
-  wire    [     RSF_SEQ_W-1:0] seq_s1;
-  wire    [               7:0] err_vec;
-  integer                      v;
+  wire    [         StageW-1:0] stage_s1;
+  wire    [         StageW-1:0] stage_s2;
+  wire    [         StageW-1:0] stage_s3;
+  wire    [         StageW-1:0] stage_s4;
+  wire                          valid_s1;
+  wire                          pop_s1;
+  wire    [    RSF_PLANE_W-1:0] plane_s1;
+  wire    [          KindW-1:0] kind_s1;
+  wire    [      RSF_VOQ_W-1:0] voq_s1;
+  wire    [      RSF_SEQ_W-1:0] seq_s1;
+  wire                          sched_s1;
+  wire                          sched_s2;
+  wire                          sched_s3;
+  wire                          ctl_s2;
+  wire                          ctl_s3;
+  wire                          ctl_s4;
+  wire                          pop_s4;
+  wire    [         StageW-1:0] stage_s1_next;
+  wire    [         StageW-1:0] stage_s2_next;
+  wire    [               11:0] err_vec;
+  integer                       class_index;
+  integer                       open_index;
 
   // Decision cycle, one before each plane's slot start
   assign decide = (cal_phase == DecidePhase0) || (cal_phase == DecidePhase1) ||
@@ -126,16 +192,79 @@ module rsf_spr_sel (
     end
   end
 
-  // Candidate credit packets
+  assign slot_open = decide && csr_enable && !sm_kill;
+
+  // Calendar entry of the slot about to start
+  assign entry = cal_entry[RSF_CAL_ENTRY_W*plane+:RSF_CAL_ENTRY_W];
+  assign entry_dest = entry[RSF_EP_W-1:0];
+  assign entry_voq = {entry_dest, entry[RSF_EP_W+:RSF_CLASS_W]};
+
+  // A VOQ whose cell is still on its way back from rsf_ing must not be judged
+  // by the summaries, which may not have seen that pop yet. When the cell
+  // returns in this cycle its EOP flag tells us whether more cells follow.
+  assign entry_in_flight = (sched_s1 && (voq_s1 == entry_voq)) ||
+                           (sched_s2 && (stage_s2[RSF_SEQ_W+:RSF_VOQ_W] == entry_voq)) ||
+                           (sched_s3 && (stage_s3[RSF_SEQ_W+:RSF_VOQ_W] == entry_voq));
+  assign entry_returning = sched_return && (ld_voq == entry_voq);
+  assign entry_held = (hold_count_q != {HoldW{1'b0}}) && (hold_voq_q == entry_voq);
+
+  assign sched_head = entry_returning ? !ing_cell_eop :
+                      !entry_in_flight && !entry_held &&
+                      (open_q[entry_voq] || (ing_voq_sched[entry_voq] && ing_voq_nonempty[entry_voq]));
+
+  assign sched_want = slot_open && cal_locked && !crd_quiet && entry[EntryValidBit] && sched_head;
+  assign sched_path_ok = plane_active[plane] && peer_rx_mask[{entry_dest, plane}] &&
+                         tx_credit_avail[plane];
+  assign take_sched = sched_want && sched_path_ok;
+  assign sched_miss = sched_want && !sched_path_ok;
+
+  // Other traffic in the slot
+  assign can_send = slot_open && tx_credit_avail[plane] && !take_sched;
+
+  // Control cells also keep to planes the peer can hear, unless it shares
+  // none with us, in which case any active plane is better than blocking
+  assign ctl_peer_mask = peer_rx_mask[RSF_NUM_PLANES*crd_ctl_peer+:RSF_NUM_PLANES];
+  assign ctl_plane_ok = ctl_peer_mask[plane] || ((ctl_peer_mask & plane_active) == 4'd0);
+  assign want_ctl = crd_ctl_valid && crd_ctl_plane_mask[plane] && plane_active[plane] &&
+                    ctl_plane_ok && !ctl_busy;
+
+  assign pkt_dest = pkt_voq_q[RSF_VOQ_W-1:RSF_CLASS_W];
+  assign want_data = pkt_active_q && plane_active[plane] && !crd_quiet &&
+                     peer_rx_mask[{pkt_dest, plane}];
+
+  // A due keepalive waits for an idle slot, unless the receiver of the plane
+  // has heard nothing for a keepalive period. Then it goes ahead of control
+  // and data, so one-way traffic cannot starve the plane of its own keepalives.
+  assign ka_urgent = tx_ka_due[plane] && rx_quiet[plane];
+  assign take_ka = can_send && (ka_urgent || (tx_ka_due[plane] && !want_ctl && !want_data));
+  assign take_ctl = can_send && !ka_urgent && want_ctl;
+  assign take_data = can_send && !ka_urgent && !want_ctl && want_data;
+
   always @* begin
-    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin
-      gc_voq[v]  = (csr_class_mode[RSF_MODE_W*(v%RSF_NUM_CLASSES)+:RSF_MODE_W] == RSF_MODE_GC);
-      dest_ok[v] = peer_rx_mask[RSF_NUM_PLANES*(v/RSF_NUM_CLASSES)+{30'd0, plane}];
-      blocked[v] = (hold_q != {HoldW{1'b0}}) && (pkt_voq_q == v[RSF_VOQ_W-1:0]);
+    if (take_sched) begin
+      kind_d = RSF_KIND_SCHED;
+    end else if (take_ka) begin
+      kind_d = RSF_KIND_KEEPALIVE;
+    end else if (take_ctl) begin
+      kind_d = RSF_KIND_CTRL;
+    end else begin
+      kind_d = RSF_KIND_CREDIT;
     end
   end
 
-  assign request = crd_voq_elig & dest_ok & ~blocked;
+  // Go request candidates
+  always @* begin
+    for (class_index = 0; class_index < RSF_NUM_VOQ; class_index = class_index + 1) begin
+      gc_voq[class_index] = (csr_class_mode[RSF_MODE_W*(class_index%RSF_NUM_CLASSES)+:RSF_MODE_W] ==
+                             RSF_MODE_GC);
+      dest_reachable[class_index] =
+          |(peer_rx_mask[RSF_NUM_PLANES*(class_index/RSF_NUM_CLASSES)+:RSF_NUM_PLANES] &
+            plane_active);
+      current_voq[class_index] = pkt_active_q && (pkt_voq_q == class_index[RSF_VOQ_W-1:0]);
+    end
+  end
+
+  assign request = crd_voq_elig & ing_voq_nonempty & ~ing_voq_sched & dest_reachable & ~current_voq;
 
   rsf_rr_arb #(
       .N    (RSF_NUM_VOQ),
@@ -145,8 +274,8 @@ module rsf_spr_sel (
       .rst_n    (rst_n),
       .lat      (sm_latent),
       .req      (request & gc_voq),
-      .advance  (take_new & gc_any),
-      .grant    (gc_grant),
+      .advance  (go_issue & gc_any),
+      .grant    (unused_gc_grant),
       .grant_idx(gc_idx),
       .any      (gc_any),
       .err      (err_vec[0])
@@ -160,102 +289,118 @@ module rsf_spr_sel (
       .rst_n    (rst_n),
       .lat      (sm_latent),
       .req      (request & ~gc_voq),
-      .advance  (take_new & ~gc_any),
-      .grant    (be_grant),
+      .advance  (go_issue & ~gc_any),
+      .grant    (unused_be_grant),
       .grant_idx(be_idx),
       .any      (be_any),
       .err      (err_vec[1])
   );
 
-  assign pick_voq   = gc_any ? gc_idx : be_idx;
-  assign pick_grant = gc_any ? gc_grant : be_grant;
-
-  always @* begin
-    pick_len = {LenW{1'b0}};
-    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin
-      pick_len = pick_len | ({LenW{pick_grant[v]}} & ing_voq_head_len[LenW*v+:LenW]);
-    end
-  end
-
-  assign pkt_dest = pkt_voq_q[RSF_VOQ_W-1:RSF_CLASS_W];
-
-  // Slot decision
-  assign can_send = decide && csr_enable && !sm_kill && tx_credit_avail[plane];
-  assign data_allowed = plane_active[plane] && !crd_quiet;
-
-  // Control cells also keep to planes the peer can hear, unless it shares
-  // none with us, in which case any active plane is better than blocking
-  assign ctl_peer_mask = peer_rx_mask[RSF_NUM_PLANES*crd_ctl_peer+:RSF_NUM_PLANES];
-  assign ctl_plane_ok = ctl_peer_mask[plane] || ((ctl_peer_mask & plane_active) == 4'd0);
-  assign want_ctl = crd_ctl_valid && crd_ctl_plane_mask[plane] && plane_active[plane] &&
-                    ctl_plane_ok && !ctl_busy;
-  assign want_data = data_allowed &&
-                     (pkt_active_q ? peer_rx_mask[{pkt_dest, plane}] :
-                                     (gc_any || be_any));
-  assign take_ctl = can_send && want_ctl;
-
-  // A due keepalive waits for an idle slot, unless the receiver of the plane
-  // has heard nothing for a keepalive period. Then it goes ahead of data, so
-  // one-way traffic cannot starve the plane of its own keepalives.
-  assign ka_urgent = tx_ka_due[plane] && rx_quiet[plane];
-  assign take_ka = can_send && !want_ctl && (ka_urgent || (tx_ka_due[plane] && !want_data));
-  assign take_data = can_send && !want_ctl && !ka_urgent && want_data;
-  assign take_new = take_data && !pkt_active_q;
-
-  always @* begin
-    if (take_ctl) begin
-      kind_d = RSF_KIND_CTRL;
-    end else if (take_ka) begin
-      kind_d = RSF_KIND_KEEPALIVE;
-    end else begin
-      kind_d = RSF_KIND_CREDIT;
-    end
-  end
-
-  // Packet progress
-  always @* begin
-    pkt_active_d = pkt_active_q;
-    pkt_voq_d    = pkt_voq_q;
-    pkt_left_d   = pkt_left_q;
-    if (take_data) begin
-      if (pkt_active_q) begin
-        pkt_left_d   = pkt_left_q - 1'b1;
-        pkt_active_d = (pkt_left_q != {{(LenW - 1) {1'b0}}, 1'b1});
-      end else begin
-        pkt_voq_d    = pick_voq;
-        pkt_left_d   = pick_len - 1'b1;
-        pkt_active_d = (pick_len > {{(LenW - 1) {1'b0}}, 1'b1});
-      end
-    end
-  end
+  // One go outstanding, and only while no granted packet is waiting
+  assign go_issue = csr_enable && !sm_kill && !crd_quiet && !go_busy_q && !next_valid_q &&
+                    (gc_any || be_any);
+  assign go_busy_d = csr_enable && (go_issue || (go_busy_q && !crd_go_done));
 
   rsf_preg #(
-      .WIDTH(1 + RSF_VOQ_W + LenW)
-  ) u_pkt (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (take_data),
-      .d    ({pkt_active_d, pkt_voq_d, pkt_left_d}),
-      .q    ({pkt_active_q, pkt_voq_q, pkt_left_q}),
-      .err  (err_vec[2])
-  );
-
-  assign hold_d = take_data ? HoldCycles : (hold_q != {HoldW{1'b0}}) ? hold_q - 1'b1 : hold_q;
-
-  rsf_preg #(
-      .WIDTH(HoldW)
-  ) u_hold (
+      .WIDTH(2 + RSF_VOQ_W)
+  ) u_go (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (hold_d),
-      .q    (hold_q),
+      .d    ({go_issue, go_busy_d, go_issue ? (gc_any ? gc_idx : be_idx) : go_voq_q}),
+      .q    ({go_valid_q, go_busy_q, go_voq_q}),
+      .err  (err_vec[2])
+  );
+
+  assign spr_go_valid = go_valid_q;
+  assign spr_go_voq = go_voq_q;
+
+  // Packet progress
+  assign go_granted = crd_go_done && crd_go_ok && go_busy_q && csr_enable &&
+                      (crd_go_len != {LenW{1'b0}});
+  assign pkt_last = take_data && (pkt_left_q == LenOne);
+
+  always @* begin
+    pkt_active_d = pkt_active_q;
+    pkt_voq_d    = pkt_voq_q;
+    pkt_seq_d    = pkt_seq_q;
+    pkt_left_d   = pkt_left_q;
+    next_valid_d = next_valid_q;
+    if (take_data) begin
+      pkt_seq_d  = pkt_seq_q + 1'b1;
+      pkt_left_d = pkt_left_q - 1'b1;
+    end
+    if (pkt_last || !pkt_active_q) begin
+      if (next_valid_q) begin
+        pkt_active_d = 1'b1;
+        pkt_voq_d    = next_voq_q;
+        pkt_seq_d    = next_seq_q;
+        pkt_left_d   = next_len_q;
+        next_valid_d = 1'b0;
+      end else if (go_granted) begin
+        pkt_active_d = 1'b1;
+        pkt_voq_d    = go_voq_q;
+        pkt_seq_d    = crd_go_seq;
+        pkt_left_d   = crd_go_len;
+      end else begin
+        pkt_active_d = 1'b0;
+      end
+    end else if (go_granted) begin
+      next_valid_d = 1'b1;
+    end
+    if (!csr_enable) begin
+      pkt_active_d = 1'b0;
+      next_valid_d = 1'b0;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_VOQ_W + RSF_SEQ_W + LenW)
+  ) u_pkt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({pkt_active_d, pkt_voq_d, pkt_seq_d, pkt_left_d}),
+      .q    ({pkt_active_q, pkt_voq_q, pkt_seq_q, pkt_left_q}),
       .err  (err_vec[3])
   );
 
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_next_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (next_valid_d),
+      .q    (next_valid_q),
+      .err  (err_vec[4])
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_VOQ_W + RSF_SEQ_W + LenW)
+  ) u_next (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (go_granted),
+      .d    ({go_voq_q, crd_go_seq, crd_go_len}),
+      .q    ({next_voq_q, next_seq_q, next_len_q}),
+      .err  (err_vec[5])
+  );
+
   // Pipeline to the load
+  assign stage_s1_next = {
+    take_sched | take_ka | take_ctl | take_data,
+    take_sched | take_data,
+    plane,
+    kind_d,
+    take_sched ? entry_voq : pkt_voq_q,
+    pkt_seq_q
+  };
+
   rsf_preg #(
       .WIDTH(StageW)
   ) u_stage_s1 (
@@ -263,65 +408,131 @@ module rsf_spr_sel (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({take_ctl | take_ka | take_data, plane, kind_d, take_new ? pick_voq : pkt_voq_q}),
+      .d    (stage_s1_next),
       .q    (stage_s1),
-      .err  (err_vec[4])
+      .err  (err_vec[6])
   );
 
-  assign {valid_s1, plane_s1, kind_s1, voq_s1} = stage_s1;
-  assign seq_s1 = crd_voq_next_seq[RSF_SEQ_W*voq_s1+:RSF_SEQ_W];
+  assign {valid_s1, pop_s1, plane_s1, kind_s1, voq_s1, seq_s1} = stage_s1;
+  assign sched_s1 = pop_s1 && (kind_s1 == RSF_KIND_SCHED);
+
+  // Scheduled sequence per flow, read and written back in the pop cycle.
+  // Scheduled pops are at least four cycles apart, so no forwarding is needed.
+  // A word counts as zero until it has been written since the last enable.
+  assign seq_word = seq_table_q[voq_s1];
+  assign sched_seq = seq_written_q[voq_s1] ? seq_word[RSF_SEQ_W-1:0] : {RSF_SEQ_W{1'b0}};
+  assign sched_seq_next = sched_seq + 1'b1;
+  assign seq_use = sched_s1 && csr_enable;
+  assign seq_parity_err = sched_s1 && seq_written_q[voq_s1] && (^seq_word);
+
+  always @(posedge clk) begin
+    if (seq_use) begin
+      seq_table_q[voq_s1] <= {(^sched_seq_next) ^ sm_latent, sched_seq_next};
+    end
+  end
+
+  assign seq_written_d = !csr_enable ? {RSF_NUM_VOQ{1'b0}} :
+                         seq_written_q | ({{(RSF_NUM_VOQ - 1) {1'b0}}, seq_use} << voq_s1);
 
   rsf_preg #(
-      .WIDTH(StageSeqW)
+      .WIDTH(RSF_NUM_VOQ)
+  ) u_seq_written (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (seq_written_d),
+      .q    (seq_written_q),
+      .err  (err_vec[7])
+  );
+
+  assign stage_s2_next = {stage_s1[StageW-1:RSF_SEQ_W], sched_s1 ? sched_seq : seq_s1};
+
+  rsf_preg #(
+      .WIDTH(StageW)
   ) u_stage_s2 (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({stage_s1, seq_s1}),
+      .d    (stage_s2_next),
       .q    (stage_s2),
-      .err  (err_vec[5])
+      .err  (err_vec[8])
   );
 
   rsf_preg #(
-      .WIDTH(StageSeqW)
-  ) u_stage_s3 (
+      .WIDTH(2 * StageW)
+  ) u_stage_s34 (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (stage_s2),
-      .q    (stage_s3),
-      .err  (err_vec[6])
+      .d    ({stage_s2, stage_s3}),
+      .q    ({stage_s3, stage_s4}),
+      .err  (err_vec[9])
   );
 
-  rsf_preg #(
-      .WIDTH(StageSeqW)
-  ) u_stage_s4 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (stage_s3),
-      .q    (stage_s4),
-      .err  (err_vec[7])
-  );
+  assign sched_s2 = stage_s2[StageW-2] && (stage_s2[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_SCHED);
+  assign sched_s3 = stage_s3[StageW-2] && (stage_s3[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_SCHED);
+  assign ctl_s2 = stage_s2[StageW-1] && (stage_s2[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
+  assign ctl_s3 = stage_s3[StageW-1] && (stage_s3[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
+  assign ctl_s4 = stage_s4[StageW-1] && (stage_s4[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
 
-  // Pop and sequence use in the slot start cycle
-  assign spr_pop_valid = valid_s1 && (kind_s1 == RSF_KIND_CREDIT);
+  assign {ld_valid, pop_s4, ld_plane, ld_kind, ld_voq, ld_seq} = stage_s4;
+
+  // Pops in the slot start cycle
+  assign spr_pop_valid = pop_s1;
   assign spr_pop_voq = voq_s1;
   assign spr_pop_tag = plane_s1;
-  assign spr_sent_valid = spr_pop_valid;
-  assign spr_sent_voq = voq_s1;
 
   // A control cell stays claimed from its decision until the load
-  assign ctl_busy = (valid_s1 && (kind_s1 == RSF_KIND_CTRL)) ||
-                    (stage_s2[StageSeqW-1] && (stage_s2[StageSeqW-4:StageSeqW-5] == RSF_KIND_CTRL)) ||
-                    (stage_s3[StageSeqW-1] && (stage_s3[StageSeqW-4:StageSeqW-5] == RSF_KIND_CTRL)) ||
-                    (stage_s4[StageSeqW-1] && (stage_s4[StageSeqW-4:StageSeqW-5] == RSF_KIND_CTRL));
+  assign ctl_busy = (valid_s1 && (kind_s1 == RSF_KIND_CTRL)) || ctl_s2 || ctl_s3 || ctl_s4;
 
-  assign {ld_valid, ld_plane, ld_kind, ld_voq, ld_seq} = stage_s4;
+  // Scheduled packets in progress, learnt from the EOP of each returned cell
+  assign sched_return = pop_s4 && (ld_kind == RSF_KIND_SCHED) && ing_cell_valid;
+  assign open_update = sched_return || !csr_enable;
 
-  assign sel_err = |err_vec;
+  always @* begin
+    open_d = open_q;
+    for (open_index = 0; open_index < RSF_NUM_VOQ; open_index = open_index + 1) begin
+      if (!csr_enable) begin
+        open_d[open_index] = 1'b0;
+      end else if (ld_voq == open_index[RSF_VOQ_W-1:0]) begin
+        open_d[open_index] = !ing_cell_eop;
+      end
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_VOQ)
+  ) u_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (open_update),
+      .d    (open_d),
+      .q    (open_q),
+      .err  (err_vec[10])
+  );
+
+  // After the EOP returns the VOQ rests for one more slot, which gives
+  // rsf_ing time to update its summaries for the next head packet
+  assign hold_start = sched_return && ing_cell_eop;
+  assign hold_count_d = hold_start ? EopHoldCycles :
+                        (hold_count_q != {HoldW{1'b0}}) ? hold_count_q - 1'b1 : hold_count_q;
+
+  rsf_preg #(
+      .WIDTH(RSF_VOQ_W + HoldW)
+  ) u_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({hold_start ? ld_voq : hold_voq_q, hold_count_d}),
+      .q    ({hold_voq_q, hold_count_q}),
+      .err  (err_vec[11])
+  );
+
+  assign sel_err = (|err_vec) | seq_parity_err;
 
 endmodule
