@@ -1,8 +1,9 @@
 // Plane transmitter for one link. The selector loads a whole cell three
-// cycles after the slot start, and beat 0 leaves in the next cycle. We take
-// the stamp from the timebase while beat 0 is on the wire and register the
-// header CRC with it, so beat 1 also comes from flops. Link credits, the
-// credit stall timer and the keepalive timer of the plane live here too.
+// cycles after the slot start, and beat 0 leaves in the next cycle. Every
+// beat is registered before the pin, so beat 0 carries the stamp's high byte
+// predicted one cycle ahead, and beat 1 takes the low bits and the header
+// CRC while beat 0 is on the wire. Link credits, the credit stall timer and
+// the keepalive timer of the plane live here too.
 module rsf_spr_tx (
     input  wire         clk,
     input  wire         rst_n,
@@ -35,9 +36,9 @@ module rsf_spr_tx (
   localparam integer HdrTopW = RSF_HDR_BITS - RSF_HDR_SEQ_LO;
   localparam integer FlagsW = RSF_HDR_SOP - RSF_HDR_CRC_HI;
   localparam integer StampLoW = RSF_HDR_BITS / 2 - RSF_HDR_TS_LO;
+  localparam integer StampHiW = RSF_TS_W - StampLoW;
   localparam integer LastBeatNum = RSF_CELL_BEATS - 1;
   localparam [BeatW-1:0] LastBeat = LastBeatNum[BeatW-1:0];
-  localparam [BeatW-1:0] FirstPayloadBeat = RSF_HDR_BEATS[BeatW-1:0];
   localparam [RSF_LINK_CRD_W-1:0] MaxCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
   localparam [RSF_TMO_W-1:0] TimerMax = {RSF_TMO_W{1'b1}};
 
@@ -47,8 +48,8 @@ module rsf_spr_tx (
   reg  [         BeatW-1:0] beat_d;
   wire [       HdrTopW-1:0] hdr_top_q;
   wire [        FlagsW-1:0] flags_q;
-  wire [      StampLoW-1:0] stamp_lo_q;
-  wire [               7:0] crc_q;
+  wire [      StampHiW-1:0] stamp_hi_q;
+  wire [      StampHiW-1:0] stamp_hi_next;
   wire [               7:0] crc_d;
   reg  [ RSF_CELL_BITS-1:0] shift_q;
   wire [RSF_LINK_CRD_W-1:0] credit_q;
@@ -59,9 +60,10 @@ module rsf_spr_tx (
   wire [     RSF_TMO_W-1:0] ka_timer_d;
   wire [     RSF_TMO_W-1:0] ka_count_q;
   wire                      beat0;
-  wire                      beat1;
+  wire                      payload_next;
   reg  [    RSF_LINK_W-1:0] beat_data;
-  wire [               7:0] err_vec;
+  reg  [    RSF_LINK_W-1:0] data_q;
+  wire [               6:0] err_vec;
 
   // Beat counter
   always @* begin
@@ -105,65 +107,68 @@ module rsf_spr_tx (
   );
 
   assign beat0 = busy_q && (beat_q == {BeatW{1'b0}});
-  assign beat1 = busy_q && (beat_q == {{(BeatW - 1) {1'b0}}, 1'b1});
+  assign payload_next = busy_q && (beat_q != {BeatW{1'b0}}) && (beat_q != LastBeat);
+
+  // The high byte of the stamp leaves a cycle before the timebase shows it.
+  // Only a timebase load or realignment in that cycle makes it differ.
+  assign stamp_hi_next = cal_stamp[RSF_TS_W-1:StampLoW] + (&cal_stamp[StampLoW-1:0]);
 
   // Header fields
   rsf_preg #(
-      .WIDTH(HdrTopW + FlagsW)
+      .WIDTH(HdrTopW + FlagsW + StampHiW)
   ) u_hdr (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (load),
-      .d    ({load_hdr_top, load_flags}),
-      .q    ({hdr_top_q, flags_q}),
+      .d    ({load_hdr_top, load_flags, stamp_hi_next}),
+      .q    ({hdr_top_q, flags_q, stamp_hi_q}),
       .err  (err_vec[2])
   );
 
-  // Stamp and header CRC, taken while beat 0 is on the wire
+  // Header CRC, while beat 0 is on the wire
   rsf_crc8 #(
       .DATA_W(RSF_HDR_CRC_DATA_W)
   ) u_crc8 (
-      .data({hdr_top_q, cal_stamp, flags_q}),
+      .data({hdr_top_q, stamp_hi_q, cal_stamp[StampLoW-1:0], flags_q}),
       .lat (sm_latent),
       .crc (crc_d)
-  );
-
-  rsf_preg #(
-      .WIDTH(StampLoW + 8)
-  ) u_stamp (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (beat0),
-      .d    ({cal_stamp[StampLoW-1:0], crc_d}),
-      .q    ({stamp_lo_q, crc_q}),
-      .err  (err_vec[3])
   );
 
   // Payload shift register
   always @(posedge clk) begin
     if (load) begin
       shift_q <= load_payload;
-    end else if (busy_q && (beat_q >= FirstPayloadBeat)) begin
+    end else if (payload_next) begin
       shift_q <= {{RSF_LINK_W{1'b0}}, shift_q[RSF_CELL_BITS-1:RSF_LINK_W]};
     end
   end
 
-  // Link output
+  // Next beat on the link
   always @* begin
-    if (beat0) begin
-      beat_data = {hdr_top_q, cal_stamp[RSF_TS_W-1:StampLoW]};
-    end else if (beat1) begin
-      beat_data = {stamp_lo_q, flags_q, crc_q};
-    end else begin
+    if (load) begin
+      beat_data = {load_hdr_top, stamp_hi_next};
+    end else if (beat0) begin
+      beat_data = {cal_stamp[StampLoW-1:0], flags_q, crc_d};
+    end else if (payload_next) begin
       beat_data = shift_q[RSF_LINK_W-1:0];
+    end else begin
+      beat_data = {RSF_LINK_W{1'b0}};
     end
   end
 
-  // sm_kill cuts the link at once, even in mid-cell
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_q <= {RSF_LINK_W{1'b0}};
+    end else begin
+      data_q <= beat_data;
+    end
+  end
+
+  // The data register runs in step with busy_q. sm_kill cuts the link at
+  // once, even in mid-cell.
   assign pl_tx_valid = busy_q & ~sm_kill;
-  assign pl_tx_data  = busy_q ? beat_data : {RSF_LINK_W{1'b0}};
+  assign pl_tx_data  = data_q;
 
   // Link credits
   always @* begin
@@ -188,7 +193,7 @@ module rsf_spr_tx (
       .en   (1'b1),
       .d    (credit_d),
       .q    (credit_q),
-      .err  (err_vec[4])
+      .err  (err_vec[3])
   );
 
   assign tx_credit_avail = (credit_q != {RSF_LINK_CRD_W{1'b0}});
@@ -206,7 +211,7 @@ module rsf_spr_tx (
       .en   (1'b1),
       .d    (stall_timer_d),
       .q    (stall_timer_q),
-      .err  (err_vec[5])
+      .err  (err_vec[4])
   );
 
   assign tx_stall = (stall_timer_q >= csr_ka_timeout);
@@ -224,7 +229,7 @@ module rsf_spr_tx (
       .en   (1'b1),
       .d    (ka_timer_d),
       .q    (ka_timer_q),
-      .err  (err_vec[6])
+      .err  (err_vec[5])
   );
 
   rsf_preg #(
@@ -236,7 +241,7 @@ module rsf_spr_tx (
       .en   (load & load_keepalive),
       .d    (ka_count_q + 1'b1),
       .q    (ka_count_q),
-      .err  (err_vec[7])
+      .err  (err_vec[6])
   );
 
   assign tx_ka_due   = (ka_timer_q >= csr_ka_period);
