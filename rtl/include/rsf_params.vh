@@ -56,7 +56,7 @@ localparam integer RSF_COMPL_RESERVE = 36;
 localparam integer RSF_EPOCH_W = 3;
 localparam integer RSF_BACKLOG_W = 12;
 localparam integer RSF_VOQ_CNT_W = 12;
-localparam integer RSF_RX_BUF_CELLS = 4;
+localparam integer RSF_RX_BUF_CELLS = 2;
 localparam integer RSF_LINK_CRD_W = 3;
 
 // Timing grid

@@ -31,11 +31,9 @@ module rsf_spr_rx (
   `include "rsf_cell.vh"
 
   localparam integer BeatW = RSF_PHASE_W;
-  // Two cells cover the link credit round trip at full rate, so we
-  // advertise two credits instead of the plane's four
-  localparam integer Entries = 2;
-  localparam integer PtrW = 1;
-  localparam integer CountW = 2;
+  localparam integer Entries = RSF_RX_BUF_CELLS;
+  localparam integer PtrW = $clog2(Entries);
+  localparam integer CountW = $clog2(Entries + 1);
   localparam integer FlagW = 3;
   localparam integer PayloadBeats = RSF_CELL_BEATS - RSF_HDR_BEATS;
   localparam integer HalfW = RSF_LINK_W / 2;
@@ -44,7 +42,7 @@ module rsf_spr_rx (
   localparam [BeatW-1:0] FirstPayloadBeat = RSF_HDR_BEATS[BeatW-1:0];
   localparam [BeatW-1:0] HdrLowBeat = 1;
   localparam [CountW-1:0] FullCount = Entries[CountW-1:0];
-  localparam [RSF_LINK_CRD_W-1:0] AllCredits = Entries[RSF_LINK_CRD_W-1:0];
+  localparam [RSF_LINK_CRD_W-1:0] AllCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
   localparam [RSF_TMO_W-1:0] TimerMax = {RSF_TMO_W{1'b1}};
   localparam [15:0] CrcInit = 16'hFFFF;
 
