@@ -1,4 +1,4 @@
-// Plane receiver for one link, with a four-cell buffer. The header CRC-8 is
+// Plane receiver for one link, with a two-cell buffer. The header CRC-8 is
 // checked as beat 1 arrives and the payload CRC-16 runs four bytes per beat,
 // so each entry carries its verdict flags. A burst that ends early is still
 // committed, marked bad, so that its credit goes back. Link credit return and
@@ -32,8 +32,8 @@ module rsf_spr_rx (
 
   localparam integer BeatW = RSF_PHASE_W;
   localparam integer Entries = RSF_RX_BUF_CELLS;
-  localparam integer PtrW = 2;
-  localparam integer CountW = 3;
+  localparam integer PtrW = $clog2(Entries);
+  localparam integer CountW = $clog2(Entries + 1);
   localparam integer FlagW = 3;
   localparam integer PayloadBeats = RSF_CELL_BEATS - RSF_HDR_BEATS;
   localparam integer HalfW = RSF_LINK_W / 2;
