@@ -3,7 +3,8 @@
 // in the link RAM, next to a linked free list. rsf_ing_rx assembles cells and
 // checks packets, the write stage here stores cells and appends or drops the
 // packet chain at its end, and pops from rsf_spr read a cell back through a
-// three-stage pipeline with SECDED correction.
+// three-stage pipeline with SECDED correction. Queues of lost or removed
+// destinations are flushed one cell per step through the pop path.
 module rsf_ing (
     clk,
     rst_n,
@@ -21,12 +22,22 @@ module rsf_ing (
     csr_class_mode,
     csr_voq_cap,
     cal_locked,
+    crd_peer_lost,
     spr_pop_valid,
     spr_pop_voq,
     spr_pop_tag,
-    ing_voq_cells,
-    ing_voq_head_len,
-    ing_voq_head_sched,
+    spr_go_valid,
+    spr_go_voq,
+    crd_go_done,
+    crd_go_ok,
+    ing_voq_upd_valid,
+    ing_voq_upd_voq,
+    ing_voq_upd_cells,
+    ing_voq_upd_head_len,
+    ing_voq_upd_head_sched,
+    ing_voq_upd_head_new,
+    ing_voq_nonempty,
+    ing_voq_sched,
     ing_cell_valid,
     ing_cell_tag,
     ing_cell_data,
@@ -66,14 +77,24 @@ module rsf_ing (
   input wire [RSF_NUM_CLASSES*RSF_MODE_W-1:0] csr_class_mode;
   input wire [RSF_VOQ_CNT_W-1:0] csr_voq_cap;
   input wire cal_locked;
+  input wire [RSF_NUM_EP-1:0] crd_peer_lost;
 
   input wire spr_pop_valid;
   input wire [RSF_VOQ_W-1:0] spr_pop_voq;
   input wire [RSF_PLANE_W-1:0] spr_pop_tag;
+  input wire spr_go_valid;
+  input wire [RSF_VOQ_W-1:0] spr_go_voq;
+  input wire crd_go_done;
+  input wire crd_go_ok;
 
-  output wire [RSF_NUM_VOQ*RSF_VOQ_CNT_W-1:0] ing_voq_cells;
-  output wire [RSF_NUM_VOQ*RSF_SIZE_W-1:0] ing_voq_head_len;
-  output wire [RSF_NUM_VOQ-1:0] ing_voq_head_sched;
+  output wire ing_voq_upd_valid;
+  output wire [RSF_VOQ_W-1:0] ing_voq_upd_voq;
+  output wire [RSF_VOQ_CNT_W-1:0] ing_voq_upd_cells;
+  output wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
+  output wire ing_voq_upd_head_sched;
+  output wire ing_voq_upd_head_new;
+  output wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
+  output wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
   output wire ing_cell_valid;
   output wire [RSF_PLANE_W-1:0] ing_cell_tag;
   output wire [RSF_CELL_BITS-1:0] ing_cell_data;
@@ -95,6 +116,7 @@ module rsf_ing (
 
   localparam integer ReasonW = 3;
   localparam integer CellCntW = 6;
+  localparam integer FlushOwedW = 8;
   localparam integer SpareCntW = 2;
   localparam integer OwedW = 2;
   localparam integer CheckW = 8;
@@ -227,7 +249,7 @@ module rsf_ing (
   wire link_single;
   wire link_double;
   wire [RSF_CBUF_AW-1:0] link_next;
-  wire [RSF_SIZE_W-1:0] link_len;
+  wire [LenM1W-1:0] link_len;
   wire [RSF_SIZE_W-1:0] link_bytes;
   wire link_sched;
 
@@ -243,17 +265,21 @@ module rsf_ing (
   assign link_single = link_read_q & link_single_raw & !link_junk;
   assign link_double = link_read_q & (link_double_raw | link_junk);
   assign link_next   = link_fixed[LinkNextLo+:RSF_CBUF_AW];
-  assign link_len    = {1'b0, link_fixed[LinkLenLo+:LenM1W]} + 1'b1;
+  assign link_len    = link_fixed[LinkLenLo+:LenM1W];
   assign link_bytes  = link_fixed[LinkBytesLo+:RSF_SIZE_W];
   assign link_sched  = link_fixed[LinkSched];
 
-  // Pop, first stage
+  // Pop and flush step, first stage
   wire pop;
   wire [RSF_CBUF_AW-1:0] pop_head;
-  wire pop_last;
-  wire pop_sop;
-  wire pop_eop;
-  wire [RSF_SIZE_W-1:0] pop_size;
+  wire flush_allow;
+  wire flush_go;
+  wire [RSF_CBUF_AW-1:0] flush_head;
+  wire step_sop;
+  wire step_eop;
+  wire [RSF_SIZE_W-1:0] step_size;
+  wire flush_s1;
+  wire table_bad;
 
   assign pop = spr_pop_valid;
 
@@ -265,9 +291,7 @@ module rsf_ing (
   localparam integer PipeSizeLo = PipeEop + 1;
   localparam integer PipeSingle = PipeSizeLo + RSF_SIZE_W;
   localparam integer PipeDouble = PipeSingle + 1;
-  localparam integer PipeVoqLo = PipeDouble + 1;
-  localparam integer PipeLast = PipeVoqLo + RSF_VOQ_W;
-  localparam integer PipeW = PipeLast + 1;
+  localparam integer PipeW = PipeDouble + 1;
 
   wire [PipeW-1:0] pipe_s1_q;
   reg [PipeW-1:0] pipe_s1_d;
@@ -288,17 +312,14 @@ module rsf_ing (
     pipe_s1_d = {PipeW{1'b0}};
     pipe_s1_d[PipeValid] = pop;
     pipe_s1_d[PipeTagLo+:RSF_PLANE_W] = spr_pop_tag;
-    pipe_s1_d[PipeSop] = pop_sop;
-    pipe_s1_d[PipeEop] = pop_eop;
-    pipe_s1_d[PipeSizeLo+:RSF_SIZE_W] = pop_size;
-    pipe_s1_d[PipeVoqLo+:RSF_VOQ_W] = spr_pop_voq;
-    pipe_s1_d[PipeLast] = pop_last;
   end
 
+  // The cell's place in its packet comes from the VOQ table one cycle on
   always @* begin
     pipe_s2_d = pipe_s1_q;
-    pipe_s2_d[PipeVoqLo+:RSF_VOQ_W] = {RSF_VOQ_W{1'b0}};
-    pipe_s2_d[PipeLast] = 1'b0;
+    pipe_s2_d[PipeSop] = step_sop;
+    pipe_s2_d[PipeEop] = step_eop;
+    pipe_s2_d[PipeSizeLo+:RSF_SIZE_W] = step_size;
     pipe_s2_d[PipeSingle] = s1_valid & link_single;
     pipe_s2_d[PipeDouble] = s1_valid & link_double;
   end
@@ -309,6 +330,7 @@ module rsf_ing (
   wire ent_last;
   wire ent_good;
   wire [ReasonW-1:0] ent_reason;
+  wire [CellCntW-1:0] ent_cells;
   wire [RSF_VOQ_W-1:0] ent_voq;
   wire [RSF_SIZE_W-1:0] ent_bytes;
   wire ent_sched;
@@ -349,6 +371,7 @@ module rsf_ing (
   assign spares_ok = !ent_store | (ent_last ? (spare_count_q != {SpareCntW{1'b0}})
                                             : (spare_count_q == SparesFull));
   assign ws_fire = run & ent_valid & !pop & spares_ok;
+  assign flush_allow = run & !pop & !ws_fire;
   assign ws_store = ws_fire & ent_store;
   assign ws_link = ws_store & !ent_last;
   assign ws_end = ws_fire & ent_last;
@@ -396,7 +419,7 @@ module rsf_ing (
   assign alloc_room = alloc_done ? ((spare_count_q == {SpareCntW{1'b0}})
                                     | ((spare_count_q == SpareOne) & ws_store))
                                  : (spare_count_q != SparesFull);
-  assign alloc_issue = run & !pop & alloc_room & (free_count_q >= AllocMinFree);
+  assign alloc_issue = run & !pop & !flush_go & alloc_room & (free_count_q >= AllocMinFree);
   assign alloc_addr = alloc_done ? link_next : free_head_q;
 
   always @* begin
@@ -410,12 +433,14 @@ module rsf_ing (
 
     if (pop) begin
       free_d[FreeTailLo+:RSF_CBUF_AW] = pop_head;
+    end else if (flush_go) begin
+      free_d[FreeTailLo+:RSF_CBUF_AW] = flush_head;
     end else if (ws_drop) begin
       free_d[FreeTailLo+:RSF_CBUF_AW] = pkt_tail;
     end
 
     free_d[FreeCountLo+:RSF_VOQ_CNT_W] = free_count_q
-        + {{(RSF_VOQ_CNT_W - 1) {1'b0}}, pop}
+        + {{(RSF_VOQ_CNT_W - 1) {1'b0}}, pop | flush_go}
         + (ws_drop ? {{(RSF_VOQ_CNT_W - CellCntW) {1'b0}}, pkt_len} : {RSF_VOQ_CNT_W{1'b0}})
         - {{(RSF_VOQ_CNT_W - 1) {1'b0}}, alloc_issue};
 
@@ -470,7 +495,7 @@ module rsf_ing (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (pop | alloc_issue),
+      .d    (pop | flush_go | alloc_issue),
       .q    (link_read_q),
       .err  (link_read_perr)
   );
@@ -493,6 +518,10 @@ module rsf_ing (
       b_write = 1'b1;
       b_addr = free_tail_q;
       b_word[LinkNextLo+:RSF_CBUF_AW] = pop_head;
+    end else if (flush_go) begin
+      b_write = 1'b1;
+      b_addr = free_tail_q;
+      b_word[LinkNextLo+:RSF_CBUF_AW] = flush_head;
     end else if (ws_link) begin
       b_write = 1'b1;
       b_addr = spare0_q;
@@ -531,9 +560,9 @@ module rsf_ing (
       .ADDR_W(RSF_CBUF_AW)
   ) u_link_ram (
       .clk    (clk),
-      .a_en   (pop | alloc_issue),
+      .a_en   (pop | flush_go | alloc_issue),
       .a_we   (1'b0),
-      .a_addr (pop ? pop_head : alloc_addr),
+      .a_addr (pop ? pop_head : (flush_go ? flush_head : alloc_addr)),
       .a_wdata({RSF_LINK_W{1'b0}}),
       .a_rdata(link_rdata),
       .b_en   (b_write),
@@ -571,73 +600,100 @@ module rsf_ing (
   // Queues. An uncorrectable next pointer still moves the head, so the rest
   // of that queue is lost and only the ECC2 flag tells.
   wire voq_perr;
+  wire [RSF_VOQ_W-1:0] look_head_voq;
+  wire [RSF_VOQ_CNT_W-1:0] look_head_cells;
+  wire [RSF_VOQ_W-1:0] look_cur_voq;
+  wire [RSF_VOQ_CNT_W-1:0] look_cur_cells;
 
   rsf_ing_voq u_voq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lat           (sm_latent),
-      .pop_valid     (pop),
-      .pop_voq       (spr_pop_voq),
-      .pop_head      (pop_head),
-      .pop_last      (pop_last),
-      .pop_sop       (pop_sop),
-      .pop_eop       (pop_eop),
-      .pop_size      (pop_size),
-      .adv_valid     (s1_valid & !pipe_s1_q[PipeLast]),
-      .adv_voq       (pipe_s1_q[PipeVoqLo+:RSF_VOQ_W]),
-      .adv_next      (link_next),
-      .adv_load      (pipe_s1_q[PipeEop]),
-      .adv_len       (link_len),
-      .adv_bytes     (link_bytes),
-      .adv_sched     (link_sched),
-      .app_valid     (ws_append),
-      .app_voq       (ent_voq),
-      .app_head      (pkt_head),
-      .app_tail      (pkt_tail),
-      .app_len       (pkt_len),
-      .app_bytes     (ent_bytes),
-      .app_sched     (ent_sched),
-      .app_empty     (app_empty),
-      .app_old_tail  (app_old_tail),
-      .voq_cells     (ing_voq_cells),
-      .voq_head_len  (ing_voq_head_len),
-      .voq_head_sched(ing_voq_head_sched),
-      .err           (voq_perr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lat            (sm_latent),
+      .init           (in_init),
+      .init_index     (init_index_q[RSF_VOQ_W-1:0]),
+      .pop_valid      (pop),
+      .pop_voq        (spr_pop_voq),
+      .pop_head       (pop_head),
+      .flush_allow    (flush_allow),
+      .flush_go       (flush_go),
+      .flush_head     (flush_head),
+      .s1_sop         (step_sop),
+      .s1_eop         (step_eop),
+      .s1_size        (step_size),
+      .s1_flush       (flush_s1),
+      .link_next      (link_next),
+      .link_len       (link_len),
+      .link_bytes     (link_bytes),
+      .link_sched     (link_sched),
+      .app_valid      (ws_append),
+      .app_voq        (ent_voq),
+      .app_head       (pkt_head),
+      .app_tail       (pkt_tail),
+      .app_len        (pkt_len),
+      .app_bytes      (ent_bytes),
+      .app_sched      (ent_sched),
+      .app_empty      (app_empty),
+      .app_old_tail   (app_old_tail),
+      .look_head_voq  (look_head_voq),
+      .look_head_cells(look_head_cells),
+      .look_cur_voq   (look_cur_voq),
+      .look_cur_cells (look_cur_cells),
+      .csr_ep_count   (csr_ep_count),
+      .peer_lost      (crd_peer_lost),
+      .go_valid       (spr_go_valid),
+      .go_voq         (spr_go_voq),
+      .go_done        (crd_go_done),
+      .go_ok          (crd_go_ok),
+      .upd_valid      (ing_voq_upd_valid),
+      .upd_voq        (ing_voq_upd_voq),
+      .upd_cells      (ing_voq_upd_cells),
+      .upd_head_len   (ing_voq_upd_head_len),
+      .upd_head_sched (ing_voq_upd_head_sched),
+      .upd_head_new   (ing_voq_upd_head_new),
+      .voq_nonempty   (ing_voq_nonempty),
+      .voq_sched      (ing_voq_sched),
+      .table_bad      (table_bad),
+      .err            (voq_perr)
   );
 
   // Host side
   rsf_ing_rx u_rx (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lat           (sm_latent),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tkeep  (s_axis_tkeep),
-      .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tdest  (s_axis_tdest),
-      .s_axis_tuser  (s_axis_tuser),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .port_open     (run & csr_enable & !sm_kill),
-      .hold          (!run | sm_kill),
-      .csr_ep_id     (csr_ep_id),
-      .csr_ep_count  (csr_ep_count),
-      .csr_peer_en   (csr_peer_en),
-      .csr_class_mode(csr_class_mode),
-      .csr_voq_cap   (csr_voq_cap),
-      .cal_locked    (cal_locked),
-      .voq_cells     (ing_voq_cells),
-      .free_cells    (free_cells),
-      .take          (ws_fire),
-      .ent_valid     (ent_valid),
-      .ent_store     (ent_store),
-      .ent_last      (ent_last),
-      .ent_good      (ent_good),
-      .ent_reason    (ent_reason),
-      .ent_voq       (ent_voq),
-      .ent_bytes     (ent_bytes),
-      .ent_sched     (ent_sched),
-      .ent_data      (ent_data),
-      .err           (rx_perr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lat            (sm_latent),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tkeep   (s_axis_tkeep),
+      .s_axis_tlast   (s_axis_tlast),
+      .s_axis_tdest   (s_axis_tdest),
+      .s_axis_tuser   (s_axis_tuser),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .port_open      (run & csr_enable & !sm_kill),
+      .hold           (!run | sm_kill),
+      .csr_ep_id      (csr_ep_id),
+      .csr_ep_count   (csr_ep_count),
+      .csr_peer_en    (csr_peer_en),
+      .csr_class_mode (csr_class_mode),
+      .csr_voq_cap    (csr_voq_cap),
+      .cal_locked     (cal_locked),
+      .peer_lost      (crd_peer_lost),
+      .look_head_voq  (look_head_voq),
+      .look_head_cells(look_head_cells),
+      .look_cur_voq   (look_cur_voq),
+      .look_cur_cells (look_cur_cells),
+      .free_cells     (free_cells),
+      .take           (ws_fire),
+      .ent_valid      (ent_valid),
+      .ent_store      (ent_store),
+      .ent_last       (ent_last),
+      .ent_good       (ent_good),
+      .ent_reason     (ent_reason),
+      .ent_cells      (ent_cells),
+      .ent_voq        (ent_voq),
+      .ent_bytes      (ent_bytes),
+      .ent_sched      (ent_sched),
+      .ent_data       (ent_data),
+      .err            (rx_perr)
   );
 
   // Pop, stages 2 and 3
@@ -731,14 +787,16 @@ module rsf_ing (
   reg [OwedW-1:0] owed_d;
   wire owed_perr;
   wire [OwedW:0] owed_sum;
+  wire corr_evt;
 
   assign alloc_single = alloc_done & link_single;
   assign owed_sum = {1'b0, owed_q} + {{OwedW{1'b0}}, cell_single}
-      + {{OwedW{1'b0}}, s1_valid & link_single} + {{OwedW{1'b0}}, alloc_single};
-  assign ing_ecc_corr_evt = owed_sum != {(OwedW + 1) {1'b0}};
+      + {{OwedW{1'b0}}, s1_valid & link_single} + {{OwedW{1'b0}}, alloc_single}
+      + {{OwedW{1'b0}}, flush_s1 & link_single};
+  assign corr_evt = owed_sum != {(OwedW + 1) {1'b0}};
 
   always @* begin
-    if (!ing_ecc_corr_evt) begin
+    if (!corr_evt) begin
       owed_d = {OwedW{1'b0}};
     end else if (owed_sum - 1'b1 > {1'b0, OwedMax}) begin
       owed_d = OwedMax;
@@ -759,32 +817,85 @@ module rsf_ing (
       .err  (owed_perr)
   );
 
-  // Events
-  genvar reason_index;
-  generate
-    for (
-        reason_index = 0; reason_index < RSF_ING_NDROP; reason_index = reason_index + 1
-    ) begin : g_drop
-      if (reason_index == RSF_DROP_ING_UNCORR) begin : g_uncorr
-        assign ing_drop_evt[reason_index] = ing_cell_uncorr;
-      end else if (reason_index == RSF_DROP_ING_FLUSH) begin : g_flush
-        assign ing_drop_evt[reason_index] = 1'b0;
-      end else begin : g_packet
-        assign ing_drop_evt[reason_index] = ws_end & !ent_good & (ent_reason == reason_index);
+  // Flushed cells, one count per cell. A packet dropped at the write stage
+  // for a lost peer owes all of its cells at once.
+  wire [FlushOwedW-1:0] flush_owed_q;
+  wire [FlushOwedW:0] flush_owed_sum;
+  wire flush_owed_perr;
+  wire flush_evt;
+  wire ingress_flush;
+
+  assign ingress_flush = ws_end & !ent_good & (ent_reason == RSF_DROP_ING_FLUSH[ReasonW-1:0]);
+  assign flush_owed_sum = {1'b0, flush_owed_q}
+      + {{FlushOwedW{1'b0}}, flush_s1}
+      + (ingress_flush ? {{(FlushOwedW + 1 - CellCntW) {1'b0}}, ent_cells}
+                       : {(FlushOwedW + 1) {1'b0}});
+  assign flush_evt = flush_owed_sum != {(FlushOwedW + 1) {1'b0}};
+
+  rsf_preg #(
+      .WIDTH(FlushOwedW)
+  ) u_flush_owed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (flush_evt ? flush_owed_sum[FlushOwedW-1:0] - 1'b1 : {FlushOwedW{1'b0}}),
+      .q    (flush_owed_q),
+      .err  (flush_owed_perr)
+  );
+
+  // Events, from flops
+  reg [RSF_ING_NDROP-1:0] drop_now;
+  integer reason_index;
+
+  always @* begin
+    for (reason_index = 0; reason_index < RSF_ING_NDROP; reason_index = reason_index + 1) begin
+      if (reason_index == RSF_DROP_ING_UNCORR) begin
+        drop_now[reason_index] = pipe_s2_q[PipeValid] & pipe_s3_d[PipeDouble];
+      end else if (reason_index == RSF_DROP_ING_FLUSH) begin
+        drop_now[reason_index] = flush_evt;
+      end else begin
+        drop_now[reason_index] = ws_end & !ent_good & (ent_reason == reason_index[ReasonW-1:0]);
       end
     end
-  endgenerate
+  end
 
-  assign ing_pkt_in_evt = ws_append;
+  localparam integer EvtW = RSF_ING_NDROP + 5;
+  wire [EvtW-1:0] evt_q;
+  wire evt_perr;
+  wire link_double_q;
+  wire cell_double_q;
+  wire table_bad_q;
 
-  // Checker flags
-  assign ing_chk[RSF_CHK_PARITY] = fsm_perr | init_perr | free_perr | chain_perr | link_read_perr
-      | voq_perr | rx_perr | s1_perr | s2_perr | s3_perr | owed_perr;
+  rsf_preg #(
+      .WIDTH(EvtW)
+  ) u_evt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({table_bad, link_double, cell_double, corr_evt, ws_append, drop_now}),
+      .q    (evt_q),
+      .err  (evt_perr)
+  );
+
+  assign ing_drop_evt = evt_q[RSF_ING_NDROP-1:0];
+  assign ing_pkt_in_evt = evt_q[RSF_ING_NDROP];
+  assign ing_ecc_corr_evt = evt_q[RSF_ING_NDROP+1];
+  assign cell_double_q = evt_q[RSF_ING_NDROP+2];
+  assign link_double_q = evt_q[RSF_ING_NDROP+3];
+  assign table_bad_q = evt_q[RSF_ING_NDROP+4];
+
+  // Checker flags. Register parity and FSM checks stay combinational on
+  // their flops because rsf_sm registers them once more within its 2-cycle
+  // budget. RAM checks go from the raw macro output into a flop.
+  assign ing_chk[RSF_CHK_PARITY] = table_bad_q | fsm_perr | init_perr | free_perr | chain_perr | link_read_perr
+      | voq_perr | rx_perr | s1_perr | s2_perr | s3_perr | owed_perr | flush_owed_perr | evt_perr;
   assign ing_chk[RSF_CHK_FSM] = fsm_bad;
   assign ing_chk[RSF_CHK_TVEC] = 1'b0;
   assign ing_chk[RSF_CHK_RELCMP] = 1'b0;
-  assign ing_chk[RSF_CHK_ECC1] = cell_single | link_single;
-  assign ing_chk[RSF_CHK_ECC2] = cell_double | link_double;
+  assign ing_chk[RSF_CHK_ECC1] = ing_ecc_corr_evt;
+  assign ing_chk[RSF_CHK_ECC2] = cell_double_q | link_double_q;
   assign ing_chk[RSF_CHK_CRC] = 1'b0;
 
 endmodule

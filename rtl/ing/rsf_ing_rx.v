@@ -3,7 +3,8 @@
 // packet is checked when its last beat is taken. A full buffer waits for the
 // write stage in rsf_ing, which gets the cell and, with the last one, the
 // packet verdict. Credit classes stall the port when a cell has no room, and
-// scheduled packets stop storing instead and are dropped at tlast.
+// scheduled packets stop storing instead and are dropped at tlast. A credit
+// packet for a lost peer is never stored and never stalls the port.
 module rsf_ing_rx (
     clk,
     rst_n,
@@ -23,7 +24,11 @@ module rsf_ing_rx (
     csr_class_mode,
     csr_voq_cap,
     cal_locked,
-    voq_cells,
+    peer_lost,
+    look_head_voq,
+    look_head_cells,
+    look_cur_voq,
+    look_cur_cells,
     free_cells,
     take,
     ent_valid,
@@ -31,6 +36,7 @@ module rsf_ing_rx (
     ent_last,
     ent_good,
     ent_reason,
+    ent_cells,
     ent_voq,
     ent_bytes,
     ent_sched,
@@ -79,7 +85,8 @@ module rsf_ing_rx (
   localparam integer PktDiscard = PktGiant + 1;
   localparam integer PktKeepErr = PktDiscard + 1;
   localparam integer PktCellStore = PktKeepErr + 1;
-  localparam integer PktFillLo = PktCellStore + 1;
+  localparam integer PktFlush = PktCellStore + 1;
+  localparam integer PktFillLo = PktFlush + 1;
   localparam integer PktTakeLo = PktFillLo + BufW;
   localparam integer PktW = PktTakeLo + BufW;
 
@@ -103,8 +110,12 @@ module rsf_ing_rx (
   input wire [RSF_NUM_CLASSES*RSF_MODE_W-1:0] csr_class_mode;
   input wire [RSF_VOQ_CNT_W-1:0] csr_voq_cap;
   input wire cal_locked;
+  input wire [RSF_NUM_EP-1:0] peer_lost;
 
-  input wire [RSF_NUM_VOQ*RSF_VOQ_CNT_W-1:0] voq_cells;
+  output wire [RSF_VOQ_W-1:0] look_head_voq;
+  input wire [RSF_VOQ_CNT_W-1:0] look_head_cells;
+  output wire [RSF_VOQ_W-1:0] look_cur_voq;
+  input wire [RSF_VOQ_CNT_W-1:0] look_cur_cells;
   input wire [RSF_VOQ_CNT_W-1:0] free_cells;
   input wire take;
 
@@ -113,6 +124,7 @@ module rsf_ing_rx (
   output wire ent_last;
   output wire ent_good;
   output wire [ReasonW-1:0] ent_reason;
+  output wire [CellCntW-1:0] ent_cells;
   output wire [RSF_VOQ_W-1:0] ent_voq;
   output wire [RSF_SIZE_W-1:0] ent_bytes;
   output wire ent_sched;
@@ -152,7 +164,7 @@ module rsf_ing_rx (
   // class mode and the lock are taken with the beat, so they apply as of the
   // handshake cycle.
   localparam integer SkidW = RSF_AXIS_W + RSF_AXIS_KEEP_W + 1 + RSF_EP_W + RSF_CLASS_W
-      + RSF_MODE_W + 1;
+      + RSF_MODE_W + 2;
   localparam integer SkidHead = 0;
   localparam integer SkidSpare = 1;
   localparam integer SkidSlots = 2;
@@ -173,6 +185,7 @@ module rsf_ing_rx (
   wire [    RSF_CLASS_W-1:0] beat_tuser;
   wire [     RSF_MODE_W-1:0] beat_mode;
   wire                       beat_locked;
+  wire                       beat_lost;
 
   assign s_axis_tready = port_open & !skid_valid_q[SkidSpare];
   assign push = s_axis_tvalid & s_axis_tready;
@@ -183,7 +196,8 @@ module rsf_ing_rx (
     s_axis_tdest,
     s_axis_tuser,
     csr_class_mode[s_axis_tuser*RSF_MODE_W+:RSF_MODE_W],
-    cal_locked
+    cal_locked,
+    peer_lost[s_axis_tdest]
   };
 
   always @* begin
@@ -218,8 +232,8 @@ module rsf_ing_rx (
   );
 
   assign beat_valid = skid_valid_q[SkidHead];
-  assign {beat_tdata, beat_tkeep, beat_tlast, beat_tdest, beat_tuser, beat_mode, beat_locked} =
-      skid_head_q;
+  assign {beat_tdata, beat_tkeep, beat_tlast, beat_tdest, beat_tuser, beat_mode, beat_locked,
+          beat_lost} = skid_head_q;
 
   // Beat context
   wire                 first;
@@ -232,6 +246,7 @@ module rsf_ing_rx (
   wire                 giant;
   wire                 discard_before;
   wire                 want_store;
+  wire                 flush;
 
   assign first = !active_q;
   assign voq = first ? {beat_tdest, beat_tuser} : voq_q;
@@ -242,7 +257,8 @@ module rsf_ing_rx (
   assign stored_before = first ? {CellCntW{1'b0}} : stored_q;
   assign giant = (!first & pkt_q[PktGiant]) | (cell_start & (cells_before == MaxCells));
   assign discard_before = !first & pkt_q[PktDiscard];
-  assign want_store = cell_start & !giant & !discard_before;
+  assign flush = first ? (beat_lost & !sched) : pkt_q[PktFlush];
+  assign want_store = cell_start & !giant & !discard_before & !flush;
 
   // Free list room. We keep one free cell back so that a stored cell can
   // always be linked to its successor.
@@ -289,8 +305,10 @@ module rsf_ing_rx (
   wire                     room;
   wire                     credit_hold;
 
-  assign queued_head = voq_cells[head_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
-  assign queued_cur = voq_cells[voq_q*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
+  assign look_head_voq = head_voq;
+  assign look_cur_voq = voq_q;
+  assign queued_head = look_head_cells;
+  assign queued_cur = look_cur_cells;
   assign occupancy_head = {2'b00, queued_head} + {2'b00, pending_head} + 1'b1;
   assign occupancy_cur = {2'b00, queued_cur} + {2'b00, pending_cur}
       + {{(OccW - CellCntW) {1'b0}}, stored_q} + 1'b1;
@@ -318,6 +336,7 @@ module rsf_ing_rx (
   wire                     store_now;
   wire                     cell_store;
   wire                     handover;
+  wire    [  CellCntW-1:0] cells_seen;
 
   always @* begin
     keep_count = {KeepCntW{1'b0}};
@@ -341,7 +360,7 @@ module rsf_ing_rx (
   assign store_now = want_store & room;
   assign cap_drop = discard_before | (want_store & !room);
   assign unlocked = sched & !beat_locked;
-  assign good = !(runt | giant | tkeep_err | dest_bad | (sched & (cap_drop | unlocked)));
+  assign good = !(runt | giant | tkeep_err | dest_bad | (sched & (cap_drop | unlocked)) | flush);
 
   always @* begin
     if (runt) begin
@@ -352,14 +371,17 @@ module rsf_ing_rx (
       reason = RSF_DROP_ING_TKEEP[ReasonW-1:0];
     end else if (dest_bad) begin
       reason = RSF_DROP_ING_DEST[ReasonW-1:0];
-    end else if (cap_drop) begin
+    end else if (sched && cap_drop) begin
       reason = RSF_DROP_ING_SCHED_CAP[ReasonW-1:0];
-    end else begin
+    end else if (sched) begin
       reason = RSF_DROP_ING_SCHED_UNLOCKED[ReasonW-1:0];
+    end else begin
+      reason = RSF_DROP_ING_FLUSH[ReasonW-1:0];
     end
   end
 
   assign cell_store = cell_start ? store_now : pkt_q[PktCellStore];
+  assign cells_seen = (cell_start && !giant) ? cells_before + 1'b1 : cells_before;
   assign handover   = fire & ((cell_store & (beat_q == LastBeatIdx)) | beat_tlast);
 
   always @* begin
@@ -369,7 +391,8 @@ module rsf_ing_rx (
     ent_new[EntGood] = good;
     ent_new[EntReasonLo+:ReasonW] = reason;
     ent_new[EntVoqLo+:RSF_VOQ_W] = voq;
-    ent_new[EntCellsLo+:CellCntW] = stored_before + {{(CellCntW - 1) {1'b0}}, cell_start & store_now};
+    ent_new[EntCellsLo+:CellCntW] = flush ? cells_seen
+        : stored_before + {{(CellCntW - 1) {1'b0}}, cell_start & store_now};
     ent_new[EntBytesLo+:RSF_SIZE_W] = last_bytes;
     ent_new[EntSched] = sched;
   end
@@ -381,14 +404,16 @@ module rsf_ing_rx (
     if (fire) begin
       pkt_d[PktActive] = !beat_tlast;
       pkt_d[PktBeatLo+:BeatW] = beat_tlast ? {BeatW{1'b0}} : beat_q + 1'b1;
-      pkt_d[PktCellsLo+:CellCntW] = (cell_start && !giant) ? cells_before + 1'b1 : cells_before;
-      pkt_d[PktStoredLo+:CellCntW] = ent_new[EntCellsLo+:CellCntW];
+      pkt_d[PktCellsLo+:CellCntW] = cells_seen;
+      pkt_d[PktStoredLo+:CellCntW] = stored_before
+          + {{(CellCntW - 1) {1'b0}}, cell_start & store_now};
       pkt_d[PktVoqLo+:RSF_VOQ_W] = voq;
       pkt_d[PktSched] = sched;
       pkt_d[PktGiant] = giant;
       pkt_d[PktDiscard] = cap_drop;
       pkt_d[PktKeepErr] = tkeep_err;
       pkt_d[PktCellStore] = cell_store;
+      pkt_d[PktFlush] = flush;
     end
 
     if (handover) begin
@@ -503,6 +528,7 @@ module rsf_ing_rx (
   assign ent_last   = ent_head[EntLast];
   assign ent_good   = ent_head[EntGood];
   assign ent_reason = ent_head[EntReasonLo+:ReasonW];
+  assign ent_cells  = ent_head[EntCellsLo+:CellCntW];
   assign ent_voq    = ent_head[EntVoqLo+:RSF_VOQ_W];
   assign ent_bytes  = ent_head[EntBytesLo+:RSF_SIZE_W];
   assign ent_sched  = ent_head[EntSched];

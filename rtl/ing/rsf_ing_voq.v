@@ -1,26 +1,29 @@
-// State of the 64 ingress VOQs: head, tail, cell count and head packet.
-// A pop decrements the count and steps the position in the head packet in
-// its own cycle, the head pointer follows one cycle later from the link RAM,
-// and an append of a whole packet moves the tail or, on an empty queue, loads
-// the head as well. Each queue is one parity register.
+// VOQ state of the 64 ingress queues, served by one two-stage pipeline that
+// takes one request per cycle: a pop from rsf_spr, an append from the write
+// stage or a flush step. The head packet fields sit in a parity-protected
+// table RAM, while head and tail pointers and cell counts sit in small
+// register files because the pop, the append and the queue cap need them in
+// the cycle they arrive. Every change is sent out as a VOQ update.
 module rsf_ing_voq (
     clk,
     rst_n,
     lat,
+    init,
+    init_index,
     pop_valid,
     pop_voq,
     pop_head,
-    pop_last,
-    pop_sop,
-    pop_eop,
-    pop_size,
-    adv_valid,
-    adv_voq,
-    adv_next,
-    adv_load,
-    adv_len,
-    adv_bytes,
-    adv_sched,
+    flush_allow,
+    flush_go,
+    flush_head,
+    s1_sop,
+    s1_eop,
+    s1_size,
+    s1_flush,
+    link_next,
+    link_len,
+    link_bytes,
+    link_sched,
     app_valid,
     app_voq,
     app_head,
@@ -30,43 +33,89 @@ module rsf_ing_voq (
     app_sched,
     app_empty,
     app_old_tail,
-    voq_cells,
-    voq_head_len,
-    voq_head_sched,
+    look_head_voq,
+    look_head_cells,
+    look_cur_voq,
+    look_cur_cells,
+    csr_ep_count,
+    peer_lost,
+    go_valid,
+    go_voq,
+    go_done,
+    go_ok,
+    upd_valid,
+    upd_voq,
+    upd_cells,
+    upd_head_len,
+    upd_head_sched,
+    upd_head_new,
+    voq_nonempty,
+    voq_sched,
+    table_bad,
     err
 );
 
   `include "rsf_params.vh"
 
   localparam integer PosW = 5;
-  localparam integer HeadLo = 0;
-  localparam integer TailLo = HeadLo + RSF_CBUF_AW;
-  localparam integer CellsLo = TailLo + RSF_CBUF_AW;
-  localparam integer LenLo = CellsLo + RSF_VOQ_CNT_W;
-  localparam integer BytesLo = LenLo + RSF_SIZE_W;
-  localparam integer PosLo = BytesLo + RSF_SIZE_W;
-  localparam integer SchedBit = PosLo + PosW;
-  localparam integer StateW = SchedBit + 1;
+  localparam integer LenM1W = 5;
+
+  // Table word: head packet length, bytes in its last cell, cells already
+  // popped from it, scheduled flag, parity
+  localparam integer TabLenLo = 0;
+  localparam integer TabBytesLo = TabLenLo + RSF_SIZE_W;
+  localparam integer TabPosLo = TabBytesLo + RSF_SIZE_W;
+  localparam integer TabSched = TabPosLo + PosW;
+  localparam integer TabDataW = TabSched + 1;
+  localparam integer TabW = TabDataW + 1;
+
+  // Request kinds
+  localparam [1:0] KindPop = 2'd1;
+  localparam [1:0] KindApp = 2'd2;
+  localparam [1:0] KindFlush = 2'd3;
+
+  // Stage 1 register
+  localparam integer S1Valid = 0;
+  localparam integer S1KindLo = 1;
+  localparam integer S1VoqLo = S1KindLo + 2;
+  localparam integer S1Empty = S1VoqLo + RSF_VOQ_W;
+  localparam integer S1LenLo = S1Empty + 1;
+  localparam integer S1BytesLo = S1LenLo + RSF_SIZE_W;
+  localparam integer S1Sched = S1BytesLo + RSF_SIZE_W;
+  localparam integer S1HeadLo = S1Sched + 1;
+  localparam integer S1W = S1HeadLo + RSF_CBUF_AW;
+
+  // Update register
+  localparam integer UpdValid = 0;
+  localparam integer UpdVoqLo = 1;
+  localparam integer UpdCellsLo = UpdVoqLo + RSF_VOQ_W;
+  localparam integer UpdLenLo = UpdCellsLo + RSF_VOQ_CNT_W;
+  localparam integer UpdSched = UpdLenLo + RSF_SIZE_W;
+  localparam integer UpdNew = UpdSched + 1;
+  localparam integer UpdW = UpdNew + 1;
 
   input wire clk;
   input wire rst_n;
   input wire lat;
+  input wire init;
+  input wire [RSF_VOQ_W-1:0] init_index;
 
   input wire pop_valid;
   input wire [RSF_VOQ_W-1:0] pop_voq;
   output wire [RSF_CBUF_AW-1:0] pop_head;
-  output wire pop_last;
-  output wire pop_sop;
-  output wire pop_eop;
-  output wire [RSF_SIZE_W-1:0] pop_size;
 
-  input wire adv_valid;
-  input wire [RSF_VOQ_W-1:0] adv_voq;
-  input wire [RSF_CBUF_AW-1:0] adv_next;
-  input wire adv_load;
-  input wire [RSF_SIZE_W-1:0] adv_len;
-  input wire [RSF_SIZE_W-1:0] adv_bytes;
-  input wire adv_sched;
+  input wire flush_allow;
+  output wire flush_go;
+  output wire [RSF_CBUF_AW-1:0] flush_head;
+
+  output wire s1_sop;
+  output wire s1_eop;
+  output wire [RSF_SIZE_W-1:0] s1_size;
+  output wire s1_flush;
+  input wire [RSF_CBUF_AW-1:0] link_next;
+  input wire [LenM1W-1:0] link_len;
+  input wire [RSF_SIZE_W-1:0] link_bytes;
+  input wire link_sched;
 
   input wire app_valid;
   input wire [RSF_VOQ_W-1:0] app_voq;
@@ -78,128 +127,457 @@ module rsf_ing_voq (
   output wire app_empty;
   output wire [RSF_CBUF_AW-1:0] app_old_tail;
 
-  output wire [RSF_NUM_VOQ*RSF_VOQ_CNT_W-1:0] voq_cells;
-  output wire [RSF_NUM_VOQ*RSF_SIZE_W-1:0] voq_head_len;
-  output wire [RSF_NUM_VOQ-1:0] voq_head_sched;
+  input wire [RSF_VOQ_W-1:0] look_head_voq;
+  output wire [RSF_VOQ_CNT_W-1:0] look_head_cells;
+  input wire [RSF_VOQ_W-1:0] look_cur_voq;
+  output wire [RSF_VOQ_CNT_W-1:0] look_cur_cells;
+
+  input wire [RSF_EPCNT_W-1:0] csr_ep_count;
+  input wire [RSF_NUM_EP-1:0] peer_lost;
+  input wire go_valid;
+  input wire [RSF_VOQ_W-1:0] go_voq;
+  input wire go_done;
+  input wire go_ok;
+
+  output wire upd_valid;
+  output wire [RSF_VOQ_W-1:0] upd_voq;
+  output wire [RSF_VOQ_CNT_W-1:0] upd_cells;
+  output wire [RSF_SIZE_W-1:0] upd_head_len;
+  output wire upd_head_sched;
+  output wire upd_head_new;
+  output wire [RSF_NUM_VOQ-1:0] voq_nonempty;
+  output wire [RSF_NUM_VOQ-1:0] voq_sched;
+  output wire table_bad;
   output wire err;
 
+  // Stage 0 request
+  wire [1:0] s0_kind;
+  wire [RSF_VOQ_W-1:0] s0_voq;
+  wire s0_valid;
+  wire [RSF_VOQ_W-1:0] flush_voq;
+
+  assign s0_valid = pop_valid | app_valid | flush_go;
+  assign s0_kind  = pop_valid ? KindPop : (app_valid ? KindApp : KindFlush);
+  assign s0_voq   = pop_valid ? pop_voq : (app_valid ? app_voq : flush_voq);
+
+  wire [S1W-1:0] s1_q;
+  reg [S1W-1:0] s1_d;
+  wire s1_perr;
+  wire s1_valid;
+  wire [1:0] s1_kind;
+  wire [RSF_VOQ_W-1:0] s1_voq;
+  wire s1_app;
+  wire s1_step;
+
+  assign s1_valid = s1_q[S1Valid];
+  assign s1_kind  = s1_q[S1KindLo+:2];
+  assign s1_voq   = s1_q[S1VoqLo+:RSF_VOQ_W];
+  assign s1_step  = s1_valid & (s1_kind != KindApp);
+  assign s1_flush = s1_valid & (s1_kind == KindFlush);
+  assign s1_app   = s1_valid & (s1_kind == KindApp);
+
+  always @* begin
+    s1_d = {S1W{1'b0}};
+    s1_d[S1Valid] = s0_valid;
+    s1_d[S1KindLo+:2] = s0_kind;
+    s1_d[S1VoqLo+:RSF_VOQ_W] = s0_voq;
+    s1_d[S1Empty] = app_empty;
+    s1_d[S1LenLo+:RSF_SIZE_W] = app_len;
+    s1_d[S1BytesLo+:RSF_SIZE_W] = app_bytes;
+    s1_d[S1Sched] = app_sched;
+    s1_d[S1HeadLo+:RSF_CBUF_AW] = app_head;
+  end
+
+  rsf_preg #(
+      .WIDTH(S1W)
+  ) u_s1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (s1_d),
+      .q    (s1_q),
+      .err  (s1_perr)
+  );
+
+  // Pointer and count register files
   wire [RSF_NUM_VOQ*RSF_CBUF_AW-1:0] head_bus;
   wire [RSF_NUM_VOQ*RSF_CBUF_AW-1:0] tail_bus;
-  wire [       RSF_NUM_VOQ*PosW-1:0] pos_bus;
-  wire [ RSF_NUM_VOQ*RSF_SIZE_W-1:0] bytes_bus;
-  wire [            RSF_NUM_VOQ-1:0] empty_vec;
-  wire [            RSF_NUM_VOQ-1:0] voq_err;
+  wire [RSF_NUM_VOQ*RSF_VOQ_CNT_W-1:0] cells_bus;
+  wire [RSF_NUM_VOQ-1:0] head_perr;
+  wire [RSF_NUM_VOQ-1:0] tail_perr;
+  wire [RSF_NUM_VOQ-1:0] cells_perr;
+  wire head_we;
+  reg [RSF_CBUF_AW-1:0] head_wdata;
+  wire append_count_we;
+  wire [RSF_VOQ_CNT_W-1:0] append_count;
+  wire step_count_we;
+  wire [RSF_VOQ_CNT_W-1:0] step_count;
 
   genvar v;
   generate
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_voq
-      wire [       StateW-1:0] state_q;
-      reg  [       StateW-1:0] state_d;
-      wire [  RSF_CBUF_AW-1:0] head_q;
-      wire [  RSF_CBUF_AW-1:0] tail_q;
-      wire [RSF_VOQ_CNT_W-1:0] cells_q;
-      wire [   RSF_SIZE_W-1:0] len_q;
-      wire [   RSF_SIZE_W-1:0] bytes_q;
-      wire [         PosW-1:0] pos_q;
-      wire                     sched_q;
-      wire                     sel_pop;
-      wire                     sel_adv;
-      wire                     sel_app;
-      wire                     head_eop;
-      wire                     to_empty;
+      wire head_sel;
+      wire tail_sel;
+      wire append_sel;
+      wire step_sel;
 
-      assign head_q   = state_q[HeadLo+:RSF_CBUF_AW];
-      assign tail_q   = state_q[TailLo+:RSF_CBUF_AW];
-      assign cells_q  = state_q[CellsLo+:RSF_VOQ_CNT_W];
-      assign len_q    = state_q[LenLo+:RSF_SIZE_W];
-      assign bytes_q  = state_q[BytesLo+:RSF_SIZE_W];
-      assign pos_q    = state_q[PosLo+:PosW];
-      assign sched_q  = state_q[SchedBit];
-
-      assign sel_pop  = pop_valid & (pop_voq == v);
-      assign sel_adv  = adv_valid & (adv_voq == v);
-      assign sel_app  = app_valid & (app_voq == v);
-      assign head_eop = ({1'b0, pos_q} + 1'b1) == len_q;
-
-      // A pop of the last cell in the same cycle leaves the queue empty
-      assign to_empty = cells_q == {{(RSF_VOQ_CNT_W - 1) {1'b0}}, sel_pop};
-
-      always @* begin
-        state_d = state_q;
-
-        if (sel_pop) begin
-          state_d[PosLo+:PosW] = head_eop ? {PosW{1'b0}} : pos_q + 1'b1;
-        end
-
-        if (sel_adv) begin
-          state_d[HeadLo+:RSF_CBUF_AW] = adv_next;
-          if (adv_load) begin
-            state_d[LenLo+:RSF_SIZE_W]   = adv_len;
-            state_d[BytesLo+:RSF_SIZE_W] = adv_bytes;
-            state_d[SchedBit]            = adv_sched;
-          end
-        end
-
-        if (sel_app) begin
-          state_d[TailLo+:RSF_CBUF_AW] = app_tail;
-          if (to_empty) begin
-            state_d[HeadLo+:RSF_CBUF_AW] = app_head;
-            state_d[LenLo+:RSF_SIZE_W]   = app_len;
-            state_d[BytesLo+:RSF_SIZE_W] = app_bytes;
-            state_d[PosLo+:PosW]         = {PosW{1'b0}};
-            state_d[SchedBit]            = app_sched;
-          end
-        end
-
-        state_d[CellsLo+:RSF_VOQ_CNT_W] = cells_q
-            + (sel_app ? {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, app_len} : {RSF_VOQ_CNT_W{1'b0}})
-            - {{(RSF_VOQ_CNT_W - 1) {1'b0}}, sel_pop};
-      end
+      assign head_sel   = head_we & (s1_voq == v);
+      assign tail_sel   = app_valid & (app_voq == v);
+      assign append_sel = append_count_we & (app_voq == v);
+      assign step_sel   = step_count_we & (s1_voq == v);
 
       rsf_preg #(
-          .WIDTH(StateW)
-      ) u_state (
+          .WIDTH(RSF_CBUF_AW)
+      ) u_head (
           .clk  (clk),
           .rst_n(rst_n),
           .lat  (lat),
-          .en   (1'b1),
-          .d    (state_d),
-          .q    (state_q),
-          .err  (voq_err[v])
+          .en   (head_sel),
+          .d    (head_wdata),
+          .q    (head_bus[v*RSF_CBUF_AW+:RSF_CBUF_AW]),
+          .err  (head_perr[v])
       );
 
-      assign head_bus[v*RSF_CBUF_AW+:RSF_CBUF_AW]      = head_q;
-      assign tail_bus[v*RSF_CBUF_AW+:RSF_CBUF_AW]      = tail_q;
-      assign pos_bus[v*PosW+:PosW]                     = pos_q;
-      assign bytes_bus[v*RSF_SIZE_W+:RSF_SIZE_W]       = bytes_q;
-      assign empty_vec[v]                              = to_empty;
-      assign voq_cells[v*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W] = cells_q;
-      assign voq_head_len[v*RSF_SIZE_W+:RSF_SIZE_W]    = len_q;
-      assign voq_head_sched[v]                         = sched_q;
+      rsf_preg #(
+          .WIDTH(RSF_CBUF_AW)
+      ) u_tail (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (lat),
+          .en   (tail_sel),
+          .d    (app_tail),
+          .q    (tail_bus[v*RSF_CBUF_AW+:RSF_CBUF_AW]),
+          .err  (tail_perr[v])
+      );
+
+      // An append and a step of one queue in one cycle are merged into the
+      // append's write, which already takes the step's cell off.
+      rsf_preg #(
+          .WIDTH(RSF_VOQ_CNT_W)
+      ) u_cells (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .lat  (lat),
+          .en   (append_sel | step_sel),
+          .d    (append_sel ? append_count : step_count),
+          .q    (cells_bus[v*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W]),
+          .err  (cells_perr[v])
+      );
     end
   endgenerate
 
-  // Head cell of the popped queue
-  wire [RSF_VOQ_CNT_W-1:0] pop_cells;
-  wire [RSF_SIZE_W-1:0] pop_len;
-  wire [RSF_SIZE_W-1:0] pop_bytes;
-  wire [PosW-1:0] pop_pos;
+  assign pop_head = head_bus[pop_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign flush_head = head_bus[flush_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign look_head_cells = cells_bus[look_head_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
+  assign look_cur_cells = cells_bus[look_cur_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
 
-  assign pop_head     = head_bus[pop_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
-  assign pop_cells    = voq_cells[pop_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
-  assign pop_len      = voq_head_len[pop_voq*RSF_SIZE_W+:RSF_SIZE_W];
-  assign pop_bytes    = bytes_bus[pop_voq*RSF_SIZE_W+:RSF_SIZE_W];
-  assign pop_pos      = pos_bus[pop_voq*PosW+:PosW];
+  // Append, stage 0. The step in stage 1 has not written its count yet.
+  wire [RSF_VOQ_CNT_W-1:0] app_cells;
+  wire app_step_same;
 
-  assign pop_last     = pop_cells == {{(RSF_VOQ_CNT_W - 1) {1'b0}}, 1'b1};
-  assign pop_sop      = pop_pos == {PosW{1'b0}};
-  assign pop_eop      = ({1'b0, pop_pos} + 1'b1) == pop_len;
-  assign pop_size     = pop_eop ? pop_bytes : (pop_sop ? pop_len : {RSF_SIZE_W{1'b0}});
-
-  // Tail of the queue being appended
-  assign app_empty    = empty_vec[app_voq];
+  assign app_cells = cells_bus[app_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
+  assign app_step_same = s1_step & (s1_voq == app_voq);
+  assign app_empty = app_cells == {{(RSF_VOQ_CNT_W - 1) {1'b0}}, app_step_same};
   assign app_old_tail = tail_bus[app_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign append_count_we = app_valid;
+  assign append_count = app_cells + {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, app_len}
+      - {{(RSF_VOQ_CNT_W - 1) {1'b0}}, app_step_same};
 
-  assign err          = |voq_err;
+  // Table RAM, read in stage 0 and written in stage 1
+  wire [TabW-1:0] tab_rdata;
+  wire [TabW-1:0] tab_wword;
+  reg [TabDataW-1:0] tab_new;
+  wire tab_we;
+  wire [RSF_VOQ_W-1:0] tab_waddr;
+  // The read data of port B is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TabW-1:0] tab_b_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rsf_ram_2p #(
+      .DEPTH (RSF_NUM_VOQ),
+      .WIDTH (TabW),
+      .ADDR_W(RSF_VOQ_W)
+  ) u_table (
+      .clk    (clk),
+      .a_en   (s0_valid),
+      .a_we   (1'b0),
+      .a_addr (s0_voq),
+      .a_wdata({TabW{1'b0}}),
+      .a_rdata(tab_rdata),
+      .b_en   (tab_we),
+      .b_we   (1'b1),
+      .b_addr (tab_waddr),
+      .b_wdata(tab_wword),
+      .b_rdata(tab_b_rdata)
+  );
+
+  // Stage 1 writes the word that stage 0 reads in the same cycle, and the
+  // RAM returns the old one, so the last written word is kept for one cycle.
+  localparam integer FwdValid = 0;
+  localparam integer FwdVoqLo = 1;
+  localparam integer FwdWordLo = FwdVoqLo + RSF_VOQ_W;
+  localparam integer FwdW = FwdWordLo + TabDataW;
+
+  wire [FwdW-1:0] fwd_q;
+  wire fwd_perr;
+  wire fwd_hit;
+  wire [TabDataW-1:0] word;
+  wire tab_parity_bad;
+
+  assign fwd_hit = fwd_q[FwdValid] & (fwd_q[FwdVoqLo+:RSF_VOQ_W] == s1_voq);
+  assign word = fwd_hit ? fwd_q[FwdWordLo+:TabDataW] : tab_rdata[TabDataW-1:0];
+  assign tab_parity_bad = s1_valid & !fwd_hit & ^tab_rdata;
+  assign table_bad = tab_parity_bad;
+
+  rsf_preg #(
+      .WIDTH(FwdW)
+  ) u_fwd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({tab_new, s1_voq, s1_valid}),
+      .q    (fwd_q),
+      .err  (fwd_perr)
+  );
+
+  assign tab_we    = init | s1_valid;
+  assign tab_waddr = init ? init_index : s1_voq;
+  assign tab_wword = init ? {lat, {TabDataW{1'b0}}} : {(^tab_new) ^ lat, tab_new};
+
+  // Stage 1
+  wire [RSF_SIZE_W-1:0] len;
+  wire [RSF_SIZE_W-1:0] bytes;
+  wire [PosW-1:0] pos;
+  wire [RSF_VOQ_CNT_W-1:0] cells_old;
+  wire [RSF_VOQ_CNT_W-1:0] cells_new;
+  wire last_cell;
+  wire next_packet;
+  wire head_new;
+
+  assign len = word[TabLenLo+:RSF_SIZE_W];
+  assign bytes = word[TabBytesLo+:RSF_SIZE_W];
+  assign pos = word[TabPosLo+:PosW];
+  assign cells_old = cells_bus[s1_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
+
+  assign s1_sop = pos == {PosW{1'b0}};
+  assign s1_eop = ({1'b0, pos} + 1'b1) == len;
+  assign s1_size = s1_eop ? bytes : (s1_sop ? len : {RSF_SIZE_W{1'b0}});
+
+  assign cells_new = s1_step ? cells_old - 1'b1 : cells_old;
+  assign last_cell = cells_new == {RSF_VOQ_CNT_W{1'b0}};
+  assign next_packet = s1_step & s1_eop & !last_cell;
+  assign head_new = next_packet | (s1_app & s1_q[S1Empty]);
+
+  assign step_count_we = s1_step;
+  assign step_count = cells_new;
+
+  always @* begin
+    tab_new = word;
+    if (s1_app && s1_q[S1Empty]) begin
+      tab_new = {TabDataW{1'b0}};
+      tab_new[TabLenLo+:RSF_SIZE_W] = s1_q[S1LenLo+:RSF_SIZE_W];
+      tab_new[TabBytesLo+:RSF_SIZE_W] = s1_q[S1BytesLo+:RSF_SIZE_W];
+      tab_new[TabSched] = s1_q[S1Sched];
+    end else if (s1_step) begin
+      if (last_cell) begin
+        tab_new = {TabDataW{1'b0}};
+      end else if (s1_eop) begin
+        tab_new = {TabDataW{1'b0}};
+        tab_new[TabLenLo+:RSF_SIZE_W] = {1'b0, link_len} + 1'b1;
+        tab_new[TabBytesLo+:RSF_SIZE_W] = link_bytes;
+        tab_new[TabSched] = link_sched;
+      end else begin
+        tab_new[TabPosLo+:PosW] = pos + 1'b1;
+      end
+    end
+  end
+
+  assign head_we = (s1_step & !last_cell) | (s1_app & s1_q[S1Empty]);
+
+  always @* begin
+    if (s1_app) begin
+      head_wdata = s1_q[S1HeadLo+:RSF_CBUF_AW];
+    end else begin
+      head_wdata = link_next;
+    end
+  end
+
+  // Update stream
+  wire [UpdW-1:0] upd_q;
+  reg [UpdW-1:0] upd_d;
+  wire upd_perr;
+  wire [RSF_SIZE_W-1:0] new_len;
+  wire [PosW-1:0] new_pos;
+  wire [RSF_SIZE_W-1:0] head_left;
+
+  assign new_len   = tab_new[TabLenLo+:RSF_SIZE_W];
+  assign new_pos   = tab_new[TabPosLo+:PosW];
+  assign head_left = (new_pos == {PosW{1'b0}}) ? {RSF_SIZE_W{1'b0}} : new_len - {1'b0, new_pos};
+
+  always @* begin
+    upd_d = {UpdW{1'b0}};
+    upd_d[UpdValid] = s1_valid;
+    upd_d[UpdVoqLo+:RSF_VOQ_W] = s1_voq;
+    upd_d[UpdCellsLo+:RSF_VOQ_CNT_W] = cells_new
+        - {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, head_left};
+    upd_d[UpdLenLo+:RSF_SIZE_W] = new_len;
+    upd_d[UpdSched] = tab_new[TabSched];
+    upd_d[UpdNew] = head_new;
+  end
+
+  rsf_preg #(
+      .WIDTH(UpdW)
+  ) u_upd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (upd_d),
+      .q    (upd_q),
+      .err  (upd_perr)
+  );
+
+  assign upd_valid      = upd_q[UpdValid];
+  assign upd_voq        = upd_q[UpdVoqLo+:RSF_VOQ_W];
+  assign upd_cells      = upd_q[UpdCellsLo+:RSF_VOQ_CNT_W];
+  assign upd_head_len   = upd_q[UpdLenLo+:RSF_SIZE_W];
+  assign upd_head_sched = upd_q[UpdSched];
+  assign upd_head_new   = upd_q[UpdNew];
+
+  // Packet go, one request outstanding
+  localparam integer GoValid = 0;
+  localparam integer GoVoqLo = 1;
+  localparam integer GoW = GoVoqLo + RSF_VOQ_W;
+
+  wire [GoW-1:0] go_q;
+  reg [GoW-1:0] go_d;
+  wire go_perr;
+  wire go_granted;
+
+  always @* begin
+    go_d = go_q;
+    if (go_valid) begin
+      go_d[GoValid] = 1'b1;
+      go_d[GoVoqLo+:RSF_VOQ_W] = go_voq;
+    end else if (go_done) begin
+      go_d[GoValid] = 1'b0;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(GoW)
+  ) u_go (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (go_d),
+      .q    (go_q),
+      .err  (go_perr)
+  );
+
+  assign go_granted = go_done & go_ok & go_q[GoValid];
+
+  // Summary flops. A head is busy from its go, or its first pop, to the pop
+  // of its last cell, and a busy head is never flushed.
+  localparam integer SumW = 3 * RSF_NUM_VOQ;
+
+  wire [SumW-1:0] sum_q;
+  reg [RSF_NUM_VOQ-1:0] nonempty_d;
+  reg [RSF_NUM_VOQ-1:0] sched_d;
+  reg [RSF_NUM_VOQ-1:0] busy_d;
+  wire sum_perr;
+  wire [RSF_NUM_VOQ-1:0] busy;
+
+  assign {busy, voq_sched, voq_nonempty} = sum_q;
+
+  always @* begin
+    nonempty_d = voq_nonempty;
+    sched_d = voq_sched;
+    busy_d = busy;
+    if (s1_valid) begin
+      nonempty_d[s1_voq] = !last_cell;
+      sched_d[s1_voq] = !last_cell & tab_new[TabSched];
+    end
+    if (s1_valid && s1_kind == KindPop) begin
+      busy_d[s1_voq] = !s1_eop;
+    end
+    if (go_granted) begin
+      busy_d[go_q[GoVoqLo+:RSF_VOQ_W]] = 1'b1;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(SumW)
+  ) u_summary (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({busy_d, sched_d, nonempty_d}),
+      .q    (sum_q),
+      .err  (sum_perr)
+  );
+
+  // Flush walk. A queue of a removed destination is flushed whole, a queue
+  // of a lost peer only while its head is a credit packet. Steps are two
+  // cycles apart so that each sees the head, count and flags of the last.
+  wire [RSF_NUM_VOQ-1:0] flush_req;
+  wire flush_any;
+  wire arb_perr;
+  wire cool_q;
+  wire cool_perr;
+
+  generate
+    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_flush
+      localparam integer Dest = v / RSF_NUM_CLASSES;
+      localparam [RSF_EPCNT_W-1:0] DestIndex = Dest[RSF_EPCNT_W-1:0];
+      wire removed;
+      wire pending;
+
+      assign removed = DestIndex >= csr_ep_count;
+      assign pending = go_q[GoValid] & (go_q[GoVoqLo+:RSF_VOQ_W] == v);
+      assign flush_req[v] = voq_nonempty[v] & !busy[v] & !pending
+          & (removed | (peer_lost[Dest] & !voq_sched[v]));
+    end
+  endgenerate
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rsf_rr_arb #(
+      .N    (RSF_NUM_VOQ),
+      .IDX_W(RSF_VOQ_W)
+  ) u_flush_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lat      (lat),
+      .req      (flush_req),
+      .advance  (flush_go),
+      .grant    (),
+      .grant_idx(flush_voq),
+      .any      (flush_any),
+      .err      (arb_perr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A go asked for in this very cycle holds the step as well
+  assign flush_go = flush_allow & flush_any & !cool_q & !(go_valid & (go_voq == flush_voq));
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_cool (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (flush_go),
+      .q    (cool_q),
+      .err  (cool_perr)
+  );
+
+  assign err = s1_perr | (|head_perr) | (|tail_perr) | (|cells_perr) | fwd_perr | upd_perr
+      | go_perr | sum_perr | arb_perr | cool_perr;
 
 endmodule

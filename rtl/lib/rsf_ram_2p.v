@@ -3,6 +3,7 @@
 // port. A read and a write of the same address in one cycle return the old
 // word. Writes of one address on both ports in one cycle are illegal.
 // RSF_SRAM_MACROS maps 2048x32 onto two IHP SG13G2 1024x32 two-port macros.
+// Tables of at most 4,096 bits stay in flops, as the behavioral model.
 module rsf_ram_2p #(
     parameter integer DEPTH  = 2048,
     parameter integer WIDTH  = 32,
@@ -121,6 +122,31 @@ module rsf_ram_2p #(
       end
       assign a_rdata = a_bank_rdata[a_bank_q];
       assign b_rdata = b_bank_rdata[b_bank_q];
+    end else if (DEPTH * WIDTH <= 4096) begin : g_flops
+      reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+      reg [WIDTH-1:0] a_rdata_q;
+      reg [WIDTH-1:0] b_rdata_q;
+
+      always @(posedge clk) begin
+        if (a_en && a_we) begin
+          mem_q[a_addr] <= a_wdata;
+        end
+        if (b_en && b_we) begin
+          mem_q[b_addr] <= b_wdata;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (a_en && !a_we) begin
+          a_rdata_q <= mem_q[a_addr];
+        end
+        if (b_en && !b_we) begin
+          b_rdata_q <= mem_q[b_addr];
+        end
+      end
+
+      assign a_rdata = a_rdata_q;
+      assign b_rdata = b_rdata_q;
     end else begin : g_no_mapping
       rsf_ram_2p_size_has_no_macro_mapping u_error ();
     end
