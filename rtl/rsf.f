@@ -27,9 +27,11 @@ rtl/cal/rsf_cal.v
 rtl/rob/rsf_rob.v
 rtl/rob/rsf_rob_free.v
 rtl/rob/rsf_rob_win.v
+rtl/rob/rsf_rob_rel.v
 
 // rsm
 rtl/rsm/rsf_rsm.v
+rtl/rsm/rsf_rsm_sched.v
 
 // sm
 rtl/sm/rsf_sm.v

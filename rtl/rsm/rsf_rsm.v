@@ -1,9 +1,10 @@
-// Reassembly and host egress port for the credit classes.
-// Released cells are chained per window through a link RAM until the EOP
-// cell completes the packet, which then joins a queue of packets. The output
-// engine walks each queued packet, reads its cells from the resequencing
-// memory one cell ahead and sends them on m_axis, or frees them unsent when
-// the packet was dropped.
+// Reassembly and host egress port.
+// Released cells of the credit classes are chained per window through a link
+// RAM until the EOP cell completes the packet, which then joins a queue of
+// packets. The output engine walks each queued packet, reads its cells from
+// the resequencing memory one cell ahead and offers their beats, or frees
+// them unsent when the packet was dropped. Scheduled cells cut in between
+// those beats at their exact cycle, and every beat leaves the output register.
 module rsf_rsm (
     input  wire         clk,
     input  wire         rst_n,
@@ -17,9 +18,18 @@ module rsf_rsm (
     input  wire         rob_rel_eop,
     input  wire [  5:0] rob_rel_size,
     input  wire         rob_rel_null,
-    input  wire         rob_rel_sched,
     input  wire         rob_rel_flush,
+    input  wire [  2:0] rob_rel_epoch,
     output wire         rsm_rel_ready,
+    input  wire         rob_sched_valid,
+    input  wire [  3:0] rob_sched_src,
+    input  wire [  1:0] rob_sched_class,
+    input  wire [ 11:0] rob_sched_seq,
+    input  wire         rob_sched_sop,
+    input  wire         rob_sched_eop,
+    input  wire [  5:0] rob_sched_size,
+    input  wire         rob_sched_uncorr,
+    input  wire [511:0] rob_sched_data,
     output wire         rsm_rd_valid,
     output wire [  8:0] rsm_rd_addr,
     input  wire         rob_rd_ready,
@@ -29,6 +39,7 @@ module rsf_rsm (
     output wire         rsm_free_valid,
     output wire [  8:0] rsm_free_addr,
     output wire [  5:0] rsm_free_win,
+    output wire [  2:0] rsm_free_epoch,
     output wire [127:0] m_axis_tdata,
     output wire [ 15:0] m_axis_tkeep,
     output wire         m_axis_tlast,
@@ -57,12 +68,12 @@ module rsf_rsm (
   localparam [1:0] ModePacket = 2'd1;
   localparam [1:0] ModeDiscard = 2'd2;
 
-  // Window state {mode, length, count, head, tail}
+  // Window state {mode, epoch, length, count, head, tail}
   localparam integer CountW = RSF_SIZE_W;
-  localparam integer WinStateW = 2 + 2 * CountW + 2 * RSF_ROB_AW;
+  localparam integer WinStateW = 2 + RSF_EPOCH_W + 2 * CountW + 2 * RSF_ROB_AW;
 
-  // Packet queue entry {drop, win, head, cells, size}
-  localparam integer EntryW = 1 + RSF_WIN_W + RSF_ROB_AW + 2 * RSF_SIZE_W;
+  // Packet queue entry {drop, epoch, win, head, cells, size}
+  localparam integer EntryW = 1 + RSF_EPOCH_W + RSF_WIN_W + RSF_ROB_AW + 2 * RSF_SIZE_W;
   localparam integer PktDepth = 8;
   localparam integer PktCntW = 4;
 
@@ -73,7 +84,7 @@ module rsf_rsm (
 
   // Output slots
   localparam integer NumSlots = 2;
-  localparam integer SlotInfoW = RSF_WIN_W + RSF_ROB_AW + 2 + RSF_SIZE_W;
+  localparam integer SlotInfoW = RSF_EPOCH_W + RSF_WIN_W + RSF_ROB_AW + 2 + RSF_SIZE_W;
   localparam integer BeatIdxW = 2;
   localparam integer BeatW = RSF_AXIS_W;
   localparam integer KeepW = RSF_AXIS_KEEP_W;
@@ -89,12 +100,15 @@ module rsf_rsm (
   wire [          RSF_NUM_WIN-1:0] win_err;
   wire [            WinStateW-1:0] st;
   wire [                      1:0] st_mode;
+  wire [          RSF_EPOCH_W-1:0] st_epoch;
   wire [               CountW-1:0] st_len;
   wire [               CountW-1:0] st_cnt;
   wire [           RSF_ROB_AW-1:0] st_head;
   wire [           RSF_ROB_AW-1:0] st_tail;
   wire [               CountW-1:0] cnt_next;
   reg  [                      1:0] new_mode;
+  reg  [          RSF_EPOCH_W-1:0] new_epoch;
+  reg  [          RSF_EPOCH_W-1:0] push_epoch;
   reg  [               CountW-1:0] new_len;
   reg  [               CountW-1:0] new_cnt;
   reg  [           RSF_ROB_AW-1:0] new_head;
@@ -118,6 +132,7 @@ module rsf_rsm (
   wire [              PktCntW-1:0] pkt_count;
   wire                             pkt_err;
   wire                             entry_drop;
+  wire [          RSF_EPOCH_W-1:0] entry_epoch;
   wire [            RSF_WIN_W-1:0] entry_win;
   wire [           RSF_ROB_AW-1:0] entry_head;
   wire [               CountW-1:0] entry_cells;
@@ -138,9 +153,10 @@ module rsf_rsm (
   // Fetch engine
   wire [            RSF_FSM_W-1:0] fetch_state_q;
   reg  [            RSF_FSM_W-1:0] fetch_state_d;
-  localparam integer FetchW = RSF_WIN_W + 2 * RSF_ROB_AW + CountW + RSF_SIZE_W + 4;
+  localparam integer FetchW = RSF_EPOCH_W + RSF_WIN_W + 2 * RSF_ROB_AW + CountW + RSF_SIZE_W + 4;
   wire [            FetchW-1:0] fetch_q;
   reg  [            FetchW-1:0] fetch_d;
+  wire [       RSF_EPOCH_W-1:0] cur_epoch;
   wire [         RSF_WIN_W-1:0] cur_win;
   wire [        RSF_ROB_AW-1:0] cur_addr;
   wire [        RSF_ROB_AW-1:0] next_addr;
@@ -167,7 +183,7 @@ module rsf_rsm (
   // Output slots
   wire [NumSlots*SlotInfoW-1:0] slot_info_q;
   reg  [NumSlots*SlotInfoW-1:0] slot_info_d;
-  reg  [     RSF_CELL_BITS-1:0] slot_data_q   [0:NumSlots-1];
+  reg  [     RSF_CELL_BITS-1:0] slot_data_q      [0:NumSlots-1];
   reg  [          NumSlots-1:0] slot_uncorr_q;
   wire [          NumSlots-1:0] slot_filled_q;
   reg  [          NumSlots-1:0] slot_filled_d;
@@ -181,6 +197,7 @@ module rsf_rsm (
   wire                          abort_q;
   wire                          slot_free;
   wire [         SlotInfoW-1:0] head_info;
+  wire [       RSF_EPOCH_W-1:0] head_epoch;
   wire [         RSF_WIN_W-1:0] head_win;
   wire [        RSF_ROB_AW-1:0] head_addr;
   wire                          head_first;
@@ -195,6 +212,37 @@ module rsf_rsm (
   wire [            BytesW-1:0] beat_bytes;
   wire [               KeepW:0] keep_full;
   wire                          send_beats;
+  wire                          out_ready;
+  wire                          out_load;
+  wire                          out_valid_q;
+  wire                          out_valid_d;
+  wire [             KeepW-1:0] credit_keep;
+  wire                          credit_last;
+  wire [             KeepW-1:0] out_keep_q;
+  wire                          out_last_q;
+  wire [          RSF_EP_W-1:0] out_id_q;
+  wire [       RSF_CLASS_W-1:0] out_dest_q;
+  wire [                   2:0] out_user_q;
+  reg  [             BeatW-1:0] out_data_q;
+  wire [                   1:0] out_err;
+
+  // Scheduled path
+  wire                          sched_beat_valid;
+  wire [             BeatW-1:0] sched_beat_data;
+  wire [             KeepW-1:0] sched_beat_keep;
+  wire                          sched_beat_last;
+  wire [          RSF_EP_W-1:0] sched_beat_id;
+  wire [       RSF_CLASS_W-1:0] sched_beat_dest;
+  wire [                   2:0] sched_beat_user;
+  wire                          sched_gap;
+  wire                          sched_no_sop;
+  wire                          sched_length;
+  wire                          sched_uncorr;
+  wire                          sched_bp;
+  wire                          sched_pkt_out;
+  wire                          sched_chk_parity;
+  wire                          sched_chk_tvec;
+  wire [     RSF_RSM_NDROP-1:0] sched_drop;
   wire                          send_null;
   wire                          discard_cell;
   wire                          beat_take;
@@ -207,11 +255,13 @@ module rsf_rsm (
 
   // Descriptor handling, one per cycle, on the window state of rob_rel_win
   assign st = win_state_bus[rob_rel_win*WinStateW+:WinStateW];
-  assign {st_mode, st_len, st_cnt, st_head, st_tail} = st;
+  assign {st_mode, st_epoch, st_len, st_cnt, st_head, st_tail} = st;
   assign cnt_next = st_cnt + 1'b1;
 
   always @* begin
     new_mode   = st_mode;
+    new_epoch  = st_epoch;
+    push_epoch = rob_rel_epoch;
     new_len    = st_len;
     new_cnt    = st_cnt;
     new_head   = st_head;
@@ -229,6 +279,7 @@ module rsf_rsm (
       if (st_mode == ModePacket) begin
         push                                            = 1'b1;
         push_head                                       = st_head;
+        push_epoch                                      = st_epoch;
         push_cells                                      = st_cnt;
         desc_drop[RSF_DROP_RSM_RESYNC-RSF_DROP_RSM_GAP] = 1'b1;
       end
@@ -237,6 +288,7 @@ module rsf_rsm (
         new_mode                                     = ModeDiscard;
         push                                         = 1'b1;
         push_head                                    = st_head;
+        push_epoch                                   = st_epoch;
         push_cells                                   = st_cnt;
         desc_drop[RSF_DROP_RSM_GAP-RSF_DROP_RSM_GAP] = 1'b1;
       end
@@ -247,6 +299,7 @@ module rsf_rsm (
       new_mode                                        = ModeIdle;
       push                                            = 1'b1;
       push_head                                       = st_head;
+      push_epoch                                      = st_epoch;
       push_cells                                      = st_cnt;
       desc_drop[RSF_DROP_RSM_LENGTH-RSF_DROP_RSM_GAP] = 1'b1;
     end else if (rob_rel_sop) begin
@@ -263,17 +316,19 @@ module rsf_rsm (
         push                                            = 1'b1;
         desc_drop[RSF_DROP_RSM_LENGTH-RSF_DROP_RSM_GAP] = 1'b1;
       end else begin
-        new_mode = ModePacket;
-        new_len  = rob_rel_size;
-        new_cnt  = OneCell;
-        new_head = rob_rel_addr;
-        new_tail = rob_rel_addr;
+        new_mode  = ModePacket;
+        new_epoch = rob_rel_epoch;
+        new_len   = rob_rel_size;
+        new_cnt   = OneCell;
+        new_head  = rob_rel_addr;
+        new_tail  = rob_rel_addr;
       end
     end else begin
       case (st_mode)
         ModePacket: begin
           append     = 1'b1;
           push_head  = st_head;
+          push_epoch = st_epoch;
           push_cells = cnt_next;
           if (rob_rel_eop) begin
             new_mode = ModeIdle;
@@ -326,7 +381,7 @@ module rsf_rsm (
           .rst_n(rst_n),
           .lat  (sm_latent),
           .en   (act & (rob_rel_win == w)),
-          .d    ({new_mode, new_len, new_cnt, new_head, new_tail}),
+          .d    ({new_mode, new_epoch, new_len, new_cnt, new_head, new_tail}),
           .q    (win_state_bus[w*WinStateW+:WinStateW]),
           .err  (win_err[w])
       );
@@ -334,7 +389,7 @@ module rsf_rsm (
   endgenerate
 
   // Packet queue
-  assign pkt_wdata = {push_drop, rob_rel_win, push_head, push_cells, rob_rel_size};
+  assign pkt_wdata = {push_drop, push_epoch, rob_rel_win, push_head, push_cells, rob_rel_size};
 
   rsf_fifo #(
       .WIDTH(EntryW),
@@ -354,7 +409,7 @@ module rsf_rsm (
       .err  (pkt_err)
   );
 
-  assign {entry_drop, entry_win, entry_head, entry_cells, entry_size} = pkt_rdata;
+  assign {entry_drop, entry_epoch, entry_win, entry_head, entry_cells, entry_size} = pkt_rdata;
 
   // Link RAM, next cell address of each chained cell
   assign link_we = act & append;
@@ -392,8 +447,8 @@ module rsf_rsm (
   assign link_bad = link_rd_q & (link_double | (|link_fixed[SecdedW-1:RSF_ROB_AW]));
 
   // Fetch engine
-  assign {cur_win, cur_addr, next_addr, cur_left, cur_size, cur_first, issued, next_ok, link_rd_q} =
-      fetch_q;
+  assign {cur_epoch, cur_win, cur_addr, next_addr, cur_left, cur_size, cur_first, issued, next_ok,
+          link_rd_q} = fetch_q;
   assign cur_last = cur_left == OneCell;
   assign link_rd = (fetch_send | fetch_drop) & ~cur_last & ~next_ok & ~link_rd_q;
   assign rsm_rd_valid = fetch_send & ~issued & slot_free;
@@ -420,6 +475,7 @@ module rsf_rsm (
           fetch_start = 1'b1;
           fetch_state_d = entry_drop ? RSF_FSM_S2 : RSF_FSM_S1;
           fetch_d = {
+            entry_epoch,
             entry_win,
             entry_head,
             {RSF_ROB_AW{1'b0}},
@@ -456,9 +512,10 @@ module rsf_rsm (
         fetch_state_d = RSF_FSM_S0;
       end
       if ((fetch_send && issued_now && next_ok) || (drop_free && next_ok)) begin
-        fetch_d = {cur_win, next_addr, next_addr, cur_left - 1'b1, cur_size, 4'b0000};
+        fetch_d = {cur_epoch, cur_win, next_addr, next_addr, cur_left - 1'b1, cur_size, 4'b0000};
       end else begin
         fetch_d = {
+          cur_epoch,
           cur_win,
           cur_addr,
           next_addr_d,
@@ -511,7 +568,7 @@ module rsf_rsm (
   assign slot_free = slots_used != SlotsFull;
 
   assign head_info = slot_info_q[slot_rp*SlotInfoW+:SlotInfoW];
-  assign {head_win, head_addr, head_first, head_last, head_size} = head_info;
+  assign {head_epoch, head_win, head_addr, head_first, head_last, head_size} = head_info;
   assign head_ready = (slots_used != 2'd0) & slot_filled_q[slot_rp];
   assign head_uncorr = slot_uncorr_q[slot_rp];
 
@@ -527,19 +584,97 @@ module rsf_rsm (
   assign discard_cell = head_ready & (abort_q | (head_uncorr & head_first));
   assign send_null = head_ready & ~abort_q & head_uncorr & ~head_first;
   assign send_beats = head_ready & ~abort_q & ~head_uncorr;
+  // A packet beat goes out in any cycle the scheduled path leaves free
   assign out_enable = csr_enable & ~sm_kill & ~fetch_fsm_err;
+  assign out_ready = out_enable & (~out_valid_q | m_axis_tready);
   assign beat_last = beat == last_beat;
-  assign beat_take = out_enable & (send_beats | send_null) & m_axis_tready;
+  assign beat_take = out_ready & ~sched_beat_valid & (send_beats | send_null);
   assign cell_done = discard_cell | (beat_take & (send_null | beat_last));
 
-  assign m_axis_tvalid = out_enable & (send_beats | send_null);
-  assign m_axis_tdata = send_null ? {BeatW{1'b0}} : slot_data_q[slot_rp][beat*BeatW+:BeatW];
-  assign m_axis_tkeep = send_null ? {KeepW{1'b0}} :
-                        (head_last && beat_last) ? keep_full[KeepW-1:0] : {KeepW{1'b1}};
-  assign m_axis_tlast = send_null | (head_last & beat_last);
-  assign m_axis_tid = head_win[RSF_WIN_W-1:2];
-  assign m_axis_tdest = head_win[1:0];
-  assign m_axis_tuser = {send_null, head_win[1:0]};
+  assign credit_keep = send_null ? {KeepW{1'b0}} :
+                       (head_last && beat_last) ? keep_full[KeepW-1:0] : {KeepW{1'b1}};
+  assign credit_last = send_null | (head_last & beat_last);
+
+  // output register
+  // A beat the host has not taken stays, and a kill empties it at once.
+  assign out_load = sched_beat_valid | beat_take;
+  assign out_valid_d = (out_load | (out_valid_q & ~m_axis_tready)) & ~sm_kill;
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_out_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (out_valid_d),
+      .q    (out_valid_q),
+      .err  (out_err[0])
+  );
+
+  rsf_preg #(
+      .WIDTH(KeepW + 1 + RSF_EP_W + RSF_CLASS_W + 3)
+  ) u_out_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(sm_latent),
+      .en(out_load),
+      .d    (sched_beat_valid ?
+          {sched_beat_keep, sched_beat_last, sched_beat_id, sched_beat_dest, sched_beat_user} :
+          {credit_keep, credit_last, head_win, send_null, head_win[RSF_CLASS_W-1:0]}),
+      .q({out_keep_q, out_last_q, out_id_q, out_dest_q, out_user_q}),
+      .err(out_err[1])
+  );
+
+  always @(posedge clk) begin
+    if (out_load) begin
+      out_data_q <= sched_beat_valid ? sched_beat_data :
+                    send_null ? {BeatW{1'b0}} : slot_data_q[slot_rp][beat*BeatW+:BeatW];
+    end
+  end
+
+  assign m_axis_tvalid = out_valid_q;
+  assign m_axis_tdata = out_data_q;
+  assign m_axis_tkeep = out_keep_q;
+  assign m_axis_tlast = out_last_q;
+  assign m_axis_tid = out_id_q;
+  assign m_axis_tdest = out_dest_q;
+  assign m_axis_tuser = out_user_q;
+
+  // scheduled cells
+  rsf_rsm_sched u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_sched_timeout(csr_sched_timeout),
+      .cal_time         (cal_time),
+      .rob_sched_valid  (rob_sched_valid),
+      .rob_sched_src    (rob_sched_src),
+      .rob_sched_class  (rob_sched_class),
+      .rob_sched_seq    (rob_sched_seq),
+      .rob_sched_sop    (rob_sched_sop),
+      .rob_sched_eop    (rob_sched_eop),
+      .rob_sched_size   (rob_sched_size),
+      .rob_sched_uncorr (rob_sched_uncorr),
+      .rob_sched_data   (rob_sched_data),
+      .out_ready        (out_ready),
+      .beat_valid       (sched_beat_valid),
+      .beat_data        (sched_beat_data),
+      .beat_keep        (sched_beat_keep),
+      .beat_last        (sched_beat_last),
+      .beat_id          (sched_beat_id),
+      .beat_dest        (sched_beat_dest),
+      .beat_user        (sched_beat_user),
+      .evt_gap          (sched_gap),
+      .evt_no_sop       (sched_no_sop),
+      .evt_length       (sched_length),
+      .evt_uncorr       (sched_uncorr),
+      .evt_bp           (sched_bp),
+      .evt_pkt_out      (sched_pkt_out),
+      .chk_parity       (sched_chk_parity),
+      .chk_tvec         (sched_chk_tvec),
+      .sm_latent        (sm_latent),
+      .sm_tv_req        (sm_tv_req)
+  );
 
   always @* begin
     slot_info_d   = slot_info_q;
@@ -547,7 +682,7 @@ module rsf_rsm (
     slot_ptr_d    = slot_ptr_q;
     if (rd_take) begin
       slot_info_d[slot_wp*SlotInfoW+:SlotInfoW] = {
-        cur_win, cur_addr, cur_first, cur_last, cur_size
+        cur_epoch, cur_win, cur_addr, cur_first, cur_last, cur_size
       };
       slot_filled_d[slot_wp] = 1'b0;
       slot_ptr_d[5] = ~slot_wp;
@@ -621,15 +756,10 @@ module rsf_rsm (
   assign rsm_free_valid = cell_done | drop_free;
   assign rsm_free_addr  = drop_free ? cur_addr : head_addr;
   assign rsm_free_win   = drop_free ? cur_win : head_win;
+  assign rsm_free_epoch = drop_free ? cur_epoch : head_epoch;
 
-  // The scheduled path is not built, so its timeout, the timebase, the
-  // sched flag and the test request are not used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{
-    csr_sched_timeout,
-    cal_time,
-    rob_rel_sched,
-    sm_tv_req,
+  wire unused_bits = ^{
     pkt_count,
     beat_bytes[BytesW-1:5],
     keep_full[KeepW],
@@ -639,14 +769,17 @@ module rsf_rsm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Drops, events and checkers
-  assign rsm_drop_evt = (desc_drop & {RSF_RSM_NDROP{act}}) |
+  // A scheduled and a credit drop of one reason in the same cycle count once.
+  assign sched_drop = {sched_bp, 1'b0, sched_uncorr, 1'b0, sched_length, sched_no_sop, sched_gap};
+  assign rsm_drop_evt = (desc_drop & {RSF_RSM_NDROP{act}}) | sched_drop |
       ({{(RSF_RSM_NDROP - 1) {1'b0}}, (discard_cell & ~abort_q) | (beat_take & send_null)}
        << (RSF_DROP_RSM_UNCORR - RSF_DROP_RSM_GAP));
-  assign rsm_pkt_out_evt = beat_take & send_beats & head_last & beat_last;
+  assign rsm_pkt_out_evt = (beat_take & send_beats & head_last & beat_last) | sched_pkt_out;
 
-  assign rsm_chk[RSF_CHK_PARITY] = (|win_err) | (|ctl_err) | pkt_err | link_bad | (act & mode_bad);
+  assign rsm_chk[RSF_CHK_PARITY] = (|win_err) | (|ctl_err) | pkt_err | link_bad | (act & mode_bad) |
+                                   (|out_err) | sched_chk_parity;
   assign rsm_chk[RSF_CHK_FSM] = fetch_fsm_err;
-  assign rsm_chk[RSF_CHK_TVEC] = 1'b0;
+  assign rsm_chk[RSF_CHK_TVEC] = sched_chk_tvec;
   assign rsm_chk[RSF_CHK_RELCMP] = 1'b0;
   assign rsm_chk[RSF_CHK_ECC1] = link_rd_q & link_single & ~link_bad;
   assign rsm_chk[RSF_CHK_ECC2] = link_bad;
