@@ -35,6 +35,7 @@ rtl/rob/rsf_rob_rel.v
 
 // rsm
 rtl/rsm/rsf_rsm.v
+rtl/rsm/rsf_rsm_sched.v
 
 // sm
 rtl/sm/rsf_sm.v
