@@ -582,6 +582,7 @@ module rsf_crd_dst (
       .ADDR_W(RSF_WIN_W)
   ) u_grant_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (s0_q[ReqStageW-1]),
       .a_we   (1'b0),
       .a_addr (s0_q[ArgW+:RSF_WIN_W]),
@@ -600,6 +601,7 @@ module rsf_crd_dst (
       .ADDR_W(RSF_WIN_W)
   ) u_req_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (s0_q[ReqStageW-1]),
       .a_we   (1'b0),
       .a_addr (s0_q[ArgW+:RSF_WIN_W]),
@@ -1115,6 +1117,7 @@ module rsf_crd_dst (
       .ADDR_W(RSF_WIN_W)
   ) u_lanes (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (s3_side_q[1]),
       .a_we   (1'b1),
       .a_addr (s3_idx),

@@ -468,6 +468,7 @@ module rsf_crd_src (
       .ADDR_W(RSF_VOQ_W)
   ) u_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (s0_q[ReqStageW-1]),
       .a_we   (1'b0),
       .a_addr (s0_q[ArgW+:RSF_VOQ_W]),
@@ -791,6 +792,7 @@ module rsf_crd_src (
       .ADDR_W(RSF_VOQ_W)
   ) u_lanes (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (s3_valid_q),
       .a_we   (1'b1),
       .a_addr (s3_idx),

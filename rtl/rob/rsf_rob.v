@@ -602,6 +602,7 @@ module rsf_rob (
       .ADDR_W(RSF_ROB_AW)
   ) u_cell_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
       .en   (rel_valid | w_go | rd_take),
       .we   (w_go),
       .addr (rel_valid ? rel_addr : w_go ? w_addr : rsm_rd_addr),
@@ -671,6 +672,7 @@ module rsf_rob (
       .ADDR_W(RSF_ROB_AW)
   ) u_meta_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
       .en   (meta_en),
       .we   (w_go),
       .addr (meta_addr),
@@ -736,6 +738,7 @@ module rsf_rob (
       .ADDR_W(RSF_REORDER_AW)
   ) u_order_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
       .en   (order_en),
       .we   (order_we),
       .addr (order_addr),

@@ -514,6 +514,7 @@ module rsf_rob_rel (
       .ADDR_W(RSF_ROB_AW)
   ) u_link_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (append),
       .a_we   (1'b1),
       .a_addr (append_at),

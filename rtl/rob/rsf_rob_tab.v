@@ -114,6 +114,7 @@ module rsf_rob_tab #(
           .ADDR_W(SliceAw)
       ) u_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .a_en   (read_en),
           .a_we   (1'b0),
           .a_addr ({{(SliceAw - ADDR_W) {1'b0}}, read_addr}),
