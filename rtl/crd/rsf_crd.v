@@ -223,6 +223,7 @@ module rsf_crd (
   wire                            ing_overflow;
   wire                            rx_overflow;
   wire                            list_overflow;
+  wire                            free_overflow;
   wire [           RSF_WIN_W-1:0] unused_ack_win;
   wire [         RSF_NUM_VOQ-1:0] unused_voq_sched;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -382,6 +383,7 @@ module rsf_crd (
       .crd_sync_seq        (crd_sync_seq),
       .crd_sync_epoch      (crd_sync_epoch),
       .resync_evt          (crd_resync_evt),
+      .free_overflow       (free_overflow),
       .parity_err          (dst_parity_err),
       .tvec_err            (dst_tvec_err),
       .ecc1_err            (dst_ecc1_err),

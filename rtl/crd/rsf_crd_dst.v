@@ -54,6 +54,7 @@ module rsf_crd_dst (
     crd_sync_seq,
     crd_sync_epoch,
     resync_evt,
+    free_overflow,
     parity_err,
     tvec_err,
     ecc1_err,
@@ -159,6 +160,7 @@ module rsf_crd_dst (
   output wire [RSF_SEQ_W-1:0] crd_sync_seq;
   output wire [RSF_EPOCH_W-1:0] crd_sync_epoch;
   output wire resync_evt;
+  output wire free_overflow;
   output wire parity_err;
   output wire tvec_err;
   output wire ecc1_err;
@@ -176,8 +178,9 @@ module rsf_crd_dst (
   wire [                       RSF_NUM_EP-1:0] unsync_pend_q;
   reg  [                       RSF_NUM_EP-1:0] unsync_pend_d;
   reg  [                         RSF_EP_W-1:0] unsync_pick;
-  wire [                    RSF_NUM_CLASSES:0] lane_q;
-  reg  [                    RSF_NUM_CLASSES:0] lane_d;
+  wire [                  RSF_NUM_CLASSES-1:0] lane_q;
+  reg  [                  RSF_NUM_CLASSES-1:0] lane_d;
+  reg  [                  RSF_NUM_CLASSES-1:0] lane_left;
   reg  [                      RSF_CLASS_W-1:0] lane_pick;
   wire [                        RSF_WIN_W+1:0] reclaim_q;
   reg  [                        RSF_WIN_W+1:0] reclaim_d;
@@ -188,6 +191,13 @@ module rsf_crd_dst (
   wire                                         retry_any;
   wire                                         retry_flight_q;
   wire                                         retry_ready;
+  wire [  RSF_WIN_W+RSF_SEQ_W+RSF_EPOCH_W-1:0] free_head;
+  wire                                         free_empty;
+  wire                                         free_full;
+  wire [                                  2:0] free_count;
+  wire                                         free_turn_q;
+  wire                                         lane_ready;
+  wire                                         free_first;
   reg                                          take_scan;
   reg                                          take_free;
   reg                                          take_retry;
@@ -312,7 +322,7 @@ module rsf_crd_dst (
   wire                                         tx_check_q;
   wire [                                  1:0] tx_ecc_q;
 
-  wire [                                 15:0] reg_err;
+  wire [                                 17:0] reg_err;
   wire [                                  4:0] cmp_err;
 
   // Outputs of shared primitives we do not need here
@@ -416,39 +426,38 @@ module rsf_crd_dst (
   );
 
   // request lanes of the queued control cell: {loaded, lanes left}
+  // Lanes of the queued control cell not yet taken, lowest class first. The
+  // last lane and the release of the cell go in the same cycle.
   always @* begin : p_lane_pick
     integer k;
     lane_pick = {RSF_CLASS_W{1'b0}};
     for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
-      if (lane_q[k]) begin
+      lane_left[k] = lane_valid && lane_bits[k*LaneW+LaneW-1] && !lane_q[k];
+      if (lane_left[k]) begin
         lane_pick = k[RSF_CLASS_W-1:0];
       end
     end
   end
 
+  assign lane_ready = |lane_left;
+  assign lane_done = lane_valid &&
+      (!lane_ready || (take_lane && ((lane_left & (lane_left - 1'b1)) == {RSF_NUM_CLASSES{1'b0}})));
+
   always @* begin : p_lane
     integer k;
     lane_d = lane_q;
-    if (!lane_q[RSF_NUM_CLASSES] && lane_valid) begin
-      lane_d[RSF_NUM_CLASSES] = 1'b1;
-      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-        lane_d[k] = lane_bits[k*LaneW+LaneW-1];
+    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+      if (take_lane && (lane_pick == k[RSF_CLASS_W-1:0])) begin
+        lane_d[k] = 1'b1;
       end
-    end else if (lane_done) begin
-      lane_d = {(RSF_NUM_CLASSES + 1) {1'b0}};
-    end else if (take_lane) begin
-      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-        if (lane_pick == k[RSF_CLASS_W-1:0]) begin
-          lane_d[k] = 1'b0;
-        end
-      end
+    end
+    if (lane_done) begin
+      lane_d = {RSF_NUM_CLASSES{1'b0}};
     end
   end
 
-  assign lane_done = lane_q[RSF_NUM_CLASSES] && !(|lane_q[RSF_NUM_CLASSES-1:0]);
-
   rsf_preg #(
-      .WIDTH(RSF_NUM_CLASSES + 1)
+      .WIDTH(RSF_NUM_CLASSES)
   ) u_lane (
       .clk  (clk),
       .rst_n(rst_n),
@@ -506,14 +515,48 @@ module rsf_crd_dst (
 
   assign retry_ready = retry_any && !sync_busy && !retry_flight_q;
 
-  // arbiter, frees first because rob does not wait
+  // Frees wait in a short queue and take turns with the request lanes, and
+  // they go first once the queue is nearly full because rob does not wait.
+  rsf_fifo #(
+      .WIDTH(RSF_WIN_W + RSF_SEQ_W + RSF_EPOCH_W),
+      .DEPTH(4),
+      .CNT_W(3)
+  ) u_free_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .push (rob_free_valid && !clear),
+      .wdata({rob_free_win, rob_free_epoch, rob_free_seq}),
+      .pop  (take_free),
+      .rdata(free_head),
+      .full (free_full),
+      .empty(free_empty),
+      .count(free_count),
+      .err  (reg_err[16])
+  );
+
+  assign free_overflow = rob_free_valid && !clear && free_full;
+  assign free_first = !lane_ready || free_turn_q || (free_count >= 3'd3);
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_free_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (lane_ready && !free_empty && (take_free || take_lane)),
+      .d    (take_lane),
+      .q    (free_turn_q),
+      .err  (reg_err[17])
+  );
+
+  // arbiter
   always @* begin
     take_scan = scan_active;
-    take_free = !take_scan && rob_free_valid;
+    take_free = !take_scan && !free_empty && free_first;
     take_retry = !take_scan && !take_free && retry_ready;
     take_unsync = !take_scan && !take_free && !take_retry && unsync_q[RSF_EP_W+RSF_CLASS_W];
-    take_lane    = !take_scan && !take_free && !take_retry && !take_unsync &&
-                   lane_q[RSF_NUM_CLASSES] && (|lane_q[RSF_NUM_CLASSES-1:0]);
+    take_lane = !take_scan && !take_free && !take_retry && !take_unsync && lane_ready;
     take_reclaim = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
                    reclaim_q[RSF_WIN_W+1];
     take_visit   = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
@@ -526,10 +569,9 @@ module rsf_crd_dst (
       s0_d = {
         1'b1,
         OpFree,
-        rob_free_win,
+        free_head[RSF_SEQ_W+RSF_EPOCH_W+:RSF_WIN_W],
         {(ArgW - RSF_EPOCH_W - RSF_SEQ_W) {1'b0}},
-        rob_free_epoch,
-        rob_free_seq
+        free_head[RSF_SEQ_W+RSF_EPOCH_W-1:0]
       };
     end else if (take_retry) begin
       s0_d = {1'b1, OpRetry, retry_idx, {ArgW{1'b0}}};

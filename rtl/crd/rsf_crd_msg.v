@@ -77,7 +77,7 @@ module rsf_crd_msg (
   localparam [GapW-1:0] MinGap = 6'd32;
   localparam [RSF_TMO_W-1:0] RefreshMargin = 64;
   localparam [2:0] LostTicks = 3'd5;
-  localparam [1:0] HoldTicks = 2'd3;
+  localparam [3:0] HoldTicks = 4'd9;
 
   localparam [RSF_FSM_W-1:0] TxIdle = RSF_FSM_S1;
   localparam [RSF_FSM_W-1:0] TxRead = RSF_FSM_S2;
@@ -159,8 +159,8 @@ module rsf_crd_msg (
   reg  [               RSF_NUM_EP-1:0] known_d;
   wire [               RSF_NUM_EP-1:0] restarting_q;
   reg  [               RSF_NUM_EP-1:0] restarting_d;
-  wire [             2*RSF_NUM_EP-1:0] hold_q;
-  reg  [             2*RSF_NUM_EP-1:0] hold_d;
+  wire [             4*RSF_NUM_EP-1:0] hold_q;
+  reg  [             4*RSF_NUM_EP-1:0] hold_d;
   wire [             3*RSF_NUM_EP-1:0] silent_q;
   reg  [             3*RSF_NUM_EP-1:0] silent_d;
   wire [               RSF_NUM_EP-1:0] lost_q;
@@ -214,7 +214,7 @@ module rsf_crd_msg (
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                          1:0] unused_quiet_low;
+  wire [                          3:0] unused_quiet_low;
   wire [                RSF_SEQ_W-1:0] unused_stale_diff;
   wire                                 unused_stale_tv_done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -232,11 +232,11 @@ module rsf_crd_msg (
 
   // Shared ticks. The refresh tick comes a little before every refresh period
   // so that a cell queued by it is out in time, and the hold-off tick is a
-  // quarter of the quiet period.
+  // sixteenth of the quiet period.
   assign refresh_level = (csr_refresh > RefreshMargin) ? csr_refresh - RefreshMargin :
                          {{(RSF_TMO_W - 1) {1'b0}}, 1'b1};
   assign refresh_tick = run && (refresh_tick_q >= refresh_level);
-  assign hold_tick = hold_tick_q >= {2'b00, csr_quiet[RSF_TMO_W-1:2]};
+  assign hold_tick = hold_tick_q >= {4'b0000, csr_quiet[RSF_TMO_W-1:4]};
 
   rsf_preg #(
       .WIDTH(2 * RSF_TMO_W)
@@ -276,7 +276,7 @@ module rsf_crd_msg (
 
   // Around a restart both lives can overlap by one plane latency. For at
   // least half the quiet period after either change we drop the other kind.
-  assign rx_held = (hold_q[spr_ctl_rx_src*2+:2] != HoldTicks) &&
+  assign rx_held = (hold_q[spr_ctl_rx_src*4+:4] != HoldTicks) &&
                    (restarting_q[spr_ctl_rx_src] != rx_restart_bit);
 
   // While we are quiet every normal cell is dropped without counting, since
@@ -297,8 +297,8 @@ module rsf_crd_msg (
     unsync_d       = {RSF_NUM_EP{1'b0}};
     peer_rx_mask_d = peer_rx_mask_q;
     for (k = 0; k < RSF_NUM_EP; k = k + 1) begin
-      if (hold_tick && (hold_q[k*2+:2] != HoldTicks)) begin
-        hold_d[k*2+:2] = hold_q[k*2+:2] + 1'b1;
+      if (hold_tick && (hold_q[k*4+:4] != HoldTicks)) begin
+        hold_d[k*4+:4] = hold_q[k*4+:4] + 1'b1;
       end
       if (refresh_tick && (silent_q[k*3+:3] != LostTicks)) begin
         silent_d[k*3+:3] = silent_q[k*3+:3] + 1'b1;
@@ -315,7 +315,7 @@ module rsf_crd_msg (
       end
     end
     if (rx_accept && (rx_restart_bit != restarting_q[spr_ctl_rx_src])) begin
-      hold_d[spr_ctl_rx_src*2+:2] = 2'd0;
+      hold_d[spr_ctl_rx_src*4+:4] = 4'd0;
     end
     if (rx_accept) begin
       known_d[spr_ctl_rx_src] = 1'b1;
@@ -352,7 +352,7 @@ module rsf_crd_msg (
   );
 
   rsf_preg #(
-      .WIDTH      (7 * RSF_NUM_EP),
+      .WIDTH      (9 * RSF_NUM_EP),
       .RESET_VALUE({{(5 * RSF_NUM_EP) {1'b0}}, {RSF_NUM_EP{HoldTicks}}})
   ) u_peer (
       .clk  (clk),
@@ -697,7 +697,7 @@ module rsf_crd_msg (
   assign crd_ctl_plane_mask = offer_planes;
   assign crd_ctl_payload = {{(RSF_CTL_BODY_W - BodyW) {1'b0}}, body_q};
 
-  assign unused_quiet_low = csr_quiet[1:0];
+  assign unused_quiet_low = csr_quiet[3:0];
   assign fsm_err = tx_bad;
   assign parity_err = |reg_err;
   assign tvec_err = stale_cmp_err;

@@ -138,10 +138,12 @@ module rsf_crd_src (
   wire [          RSF_NUM_EP-1:0] unsync_pend_q;
   reg  [          RSF_NUM_EP-1:0] unsync_pend_d;
   reg  [            RSF_EP_W-1:0] unsync_pick;
-  wire [   RSF_NUM_CLASSES+1-1:0] lane_q;
-  reg  [   RSF_NUM_CLASSES+1-1:0] lane_d;
+  wire [     RSF_NUM_CLASSES-1:0] lane_q;
+  reg  [     RSF_NUM_CLASSES-1:0] lane_d;
+  reg  [     RSF_NUM_CLASSES-1:0] lane_left;
   reg  [         RSF_CLASS_W-1:0] lane_pick;
   wire [           RSF_VOQ_W-1:0] refresh_q;
+  wire                            lane_ready;
   reg                             take_go;
   reg                             take_scan;
   reg                             take_ing;
@@ -364,39 +366,38 @@ module rsf_crd_src (
   );
 
   // grant lanes of the queued control cell: {loaded, lanes left}
+  // Lanes of the queued control cell not yet taken, lowest class first. The
+  // last lane and the release of the cell go in the same cycle.
   always @* begin : p_lane_pick
     integer k;
     lane_pick = {RSF_CLASS_W{1'b0}};
     for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
-      if (lane_q[k]) begin
+      lane_left[k] = lane_valid && lane_bits[k*GntW+GntW-1] && !lane_q[k];
+      if (lane_left[k]) begin
         lane_pick = k[RSF_CLASS_W-1:0];
       end
     end
   end
 
+  assign lane_ready = |lane_left;
+  assign lane_done = lane_valid &&
+      (!lane_ready || (take_lane && ((lane_left & (lane_left - 1'b1)) == {RSF_NUM_CLASSES{1'b0}})));
+
   always @* begin : p_lane
     integer k;
     lane_d = lane_q;
-    if (!lane_q[RSF_NUM_CLASSES] && lane_valid) begin
-      lane_d[RSF_NUM_CLASSES] = 1'b1;
-      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-        lane_d[k] = lane_bits[k*GntW+GntW-1];
+    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+      if (take_lane && (lane_pick == k[RSF_CLASS_W-1:0])) begin
+        lane_d[k] = 1'b1;
       end
-    end else if (lane_done) begin
-      lane_d = {(RSF_NUM_CLASSES + 1) {1'b0}};
-    end else if (take_lane) begin
-      for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-        if (lane_pick == k[RSF_CLASS_W-1:0]) begin
-          lane_d[k] = 1'b0;
-        end
-      end
+    end
+    if (lane_done) begin
+      lane_d = {RSF_NUM_CLASSES{1'b0}};
     end
   end
 
-  assign lane_done = lane_q[RSF_NUM_CLASSES] && !(|lane_q[RSF_NUM_CLASSES-1:0]);
-
   rsf_preg #(
-      .WIDTH(RSF_NUM_CLASSES + 1)
+      .WIDTH(RSF_NUM_CLASSES)
   ) u_lane (
       .clk  (clk),
       .rst_n(rst_n),
@@ -414,7 +415,7 @@ module rsf_crd_src (
     take_ing = !take_go && !take_scan && !ing_empty;
     take_unsync = !take_go && !take_scan && !take_ing && unsync_q[RSF_EP_W+RSF_CLASS_W];
     take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
-                   lane_q[RSF_NUM_CLASSES] && (|lane_q[RSF_NUM_CLASSES-1:0]);
+                   lane_ready;
     take_refresh = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
     s0_d = {ReqStageW{1'b0}};
     if (take_go) begin

@@ -34,7 +34,6 @@ class crd_env;
 
   // source role of the unit, per VOQ
   int ns[RSF_NUM_VOQ];
-  bit ns_init;
   int ns_ring[RSF_NUM_VOQ][64];
   int src_limit[RSF_NUM_VOQ];
   bit src_synced[RSF_NUM_VOQ];
@@ -42,18 +41,28 @@ class crd_env;
   int src_old_epoch[RSF_NUM_VOQ];
   int src_event[RSF_NUM_VOQ];
   int pkts[RSF_NUM_VOQ][$];
-  int popped[RSF_NUM_VOQ];
+  bit in_flight[RSF_NUM_VOQ];
+  bit fresh[RSF_NUM_VOQ];
   int last_pop[RSF_NUM_VOQ];
   bit [7:0] cond_hist[RSF_NUM_VOQ];
-  int drv_cells[RSF_NUM_VOQ];
-  int drv_head[RSF_NUM_VOQ];
-  int pop_prev;
+  int upd_voq[$];
+  int upd_cells[$];
+  int upd_head[$];
+  bit upd_new[$];
   int spray_voq;
   int spray_left;
   int spray_next;
+  int spray_seq;
   int rr_ptr;
   int pkts_sent;
   int elig_seen;
+  bit go_auto;
+  bit go_any;
+  int go_cycle;
+  int go_voq;
+  int go_ok_count;
+  int go_refused;
+  int go_limit_seen[RSF_NUM_VOQ];
 
   // destination role of the unit, per window
   bit win_applied[RSF_NUM_WIN];
@@ -72,16 +81,29 @@ class crd_env;
   int exp_resync_epoch[RSF_NUM_WIN];
   int exp_resync_due[RSF_NUM_WIN];
   int resync_ok_epoch[RSF_NUM_WIN];
-  int lim_prev[RSF_NUM_WIN];
-  bit syn_prev[RSF_NUM_WIN];
   int gc_ready_since[RSF_NUM_WIN];
-  int sync_lim_check[RSF_NUM_WIN];
   int sync_pulses;
   int grants_seen;
   int resyncs_seen;
 
+  // rob's copy of the window updates
+  int lim_obs[RSF_NUM_WIN];
+  bit syn_obs[RSF_NUM_WIN];
+  int next_obs[RSF_NUM_WIN];
+
   // resequencing memory model
   int freed[RSF_NUM_WIN];
+  int freed_sent[RSF_NUM_WIN];
+  int rob_epoch[RSF_NUM_WIN];
+  int free_ptr;
+  int last_rx;
+  int free_gap;
+  int last_free;
+  int drain;
+  int drain_due[$];
+  int ack_due;
+  int ack_win;
+  int drop_syncs;
   int win_gen[RSF_NUM_WIN];
   bit present[RSF_NUM_WIN][SEQ_MASK+1];
   int arr_due[$];
@@ -110,16 +132,19 @@ class crd_env;
   int seen_stale;
   int ann_in;
   int restart_evts;
+  int last_accept[RSF_NUM_EP];
+  bit lost_prev[RSF_NUM_EP];
+  int rx_mask_seen[RSF_NUM_EP];
+  int tx_mask_seen[RSF_NUM_EP];
+  int peer_upds;
+  int ecc2_seen;
+  bit ecc_expected;
 
   // enable and quiet
   int enable_cycle;
   int quiet_end;
   bit enabled;
 
-  // driven values
-  logic [767:0] cells_bus;
-  logic [383:0] head_bus;
-  logic [767:0] freed_bus;
 
   function new(virtual crd_if bus, string test_name);
     vif = bus;
@@ -162,11 +187,11 @@ class crd_env;
       src_epoch[v] = -1;
       src_old_epoch[v] = -1;
       src_event[v] = -1000;
-      popped[v] = 0;
+      in_flight[v] = 0;
+      fresh[v] = 0;
       last_pop[v] = -1000;
       cond_hist[v] = 0;
-      drv_cells[v] = 0;
-      drv_head[v] = 0;
+      go_limit_seen[v] = 0;
     end
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
       win_applied[w] = 0;
@@ -181,15 +206,38 @@ class crd_env;
       exp_echo_due[w] = -1;
       exp_resync_due[w] = -1;
       resync_ok_epoch[w] = -1;
-      lim_prev[w] = 0;
-      syn_prev[w] = 0;
       gc_ready_since[w] = -1;
-      sync_lim_check[w] = -1;
       freed[w] = 0;
+      freed_sent[w] = 0;
+      rob_epoch[w] = 0;
+      lim_obs[w] = 0;
+      syn_obs[w] = 0;
+      next_obs[w] = 0;
       win_gen[w] = 0;
     end
-    ns_init = 0;
-    pop_prev = -1;
+    for (int p = 0; p < RSF_NUM_EP; p++) begin
+      last_accept[p] = 0;
+      lost_prev[p] = 0;
+      rx_mask_seen[p] = 15;
+      tx_mask_seen[p] = 15;
+    end
+    free_ptr = 0;
+    last_rx = -1000;
+    free_gap = 4;
+    last_free = -1000;
+    drain = 0;
+    ack_due = -1;
+    ack_win = 0;
+    drop_syncs = 0;
+    go_auto = 1;
+    go_any = 0;
+    go_cycle = -1000;
+    go_voq = 0;
+    go_ok_count = 0;
+    go_refused = 0;
+    peer_upds = 0;
+    ecc2_seen = 0;
+    ecc_expected = 0;
     spray_voq = -1;
     spray_left = 0;
     spray_next = 0;
@@ -267,8 +315,26 @@ class crd_env;
     arr_gen.push_back(win_gen[w]);
   endfunction
 
+  // Cells of complete packets queued, without a head packet already started
+  function int queued_cells(int v);
+    int total = 0;
+    foreach (pkts[v][k]) if (!(k == 0 && in_flight[v])) total += pkts[v][k];
+    return total > SEQ_MASK ? SEQ_MASK : total;
+  endfunction
+
+  // VOQ update of the modeled ingress, sent one per cycle in order
+  function void send_update(int v, bit head_new);
+    upd_voq.push_back(v);
+    upd_cells.push_back(queued_cells(v));
+    upd_head.push_back(pkts[v].size() != 0 ? pkts[v][0] : 0);
+    upd_new.push_back(head_new);
+  endfunction
+
   function void add_packet(int v, int len);
+    bit was_empty = pkts[v].size() == 0;
     pkts[v].push_back(len);
+    if (was_empty) fresh[v] = 1;
+    send_update(v, was_empty);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -283,7 +349,28 @@ class crd_env;
       trk_valid[p] = 1;
       trk_seq[p] = f.seq;
       ann_in++;
-      for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      last_accept[p] = cycle;
+      rx_mask_seen[p] = 15;
+      tx_mask_seen[p] = 15;
+      unsync_peer(p);
+      return;
+    end
+
+    if (trk_valid[p] && !seq_ahead(f.seq, trk_seq[p])) begin
+      exp_stale++;
+      return;
+    end
+    trk_valid[p] = 1;
+    trk_seq[p] = f.seq;
+    last_accept[p] = cycle;
+    rx_mask_seen[p] = m.rx_mask;
+    tx_mask_seen[p] = m.tx_mask;
+    apply_lanes(p, m);
+  endfunction
+
+  // Restart or loss of a peer: its windows and the flows toward it lose their sync
+  function void unsync_peer(int p);
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
         int w = p * RSF_NUM_CLASSES + c;
         win_applied[w] = 0;
         win_event[w] = cycle;
@@ -298,17 +385,10 @@ class crd_env;
           src_old_epoch[w] = -1;
           src_epoch[w] = -1;
         end
-      end
-      return;
     end
+  endfunction
 
-    if (trk_valid[p] && !seq_ahead(f.seq, trk_seq[p])) begin
-      exp_stale++;
-      return;
-    end
-    trk_valid[p] = 1;
-    trk_seq[p] = f.seq;
-
+  function void apply_lanes(int p, crd_msg m);
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       int w = p * RSF_NUM_CLASSES + c;
       if (m.req_valid[c]) begin
@@ -322,7 +402,7 @@ class crd_env;
           win_qend_old[w] = seq_add(m.req_next[c], m.req_backlog[c]);
           win_update[w] = cycle;
           exp_sync_seq[w].push_back(m.req_next[c]);
-          exp_sync_due[w].push_back(cycle + 32);
+          exp_sync_due[w].push_back(cycle + sync_bound());
           exp_echo_epoch[w] = m.req_epoch[c];
           exp_echo_due[w] = cycle + 2 * refresh + 512;
           exp_resync_due[w] = -1;
@@ -363,12 +443,17 @@ class crd_env;
     end
   endfunction
 
+  // rob's copy of a window's limit
   function int vif_limit(int w);
-    return int'(vif.crd_win_limit[RSF_SEQ_W*w+:RSF_SEQ_W]);
+    return lim_obs[w];
   endfunction
 
-  function int vif_next_seq(int v);
-    return int'(vif.crd_voq_next_seq[RSF_SEQ_W*v+:RSF_SEQ_W]);
+  // head packet of a VOQ that the unit may start
+  function bit go_allowed(int v);
+    return class_is_credit(v % RSF_NUM_CLASSES) && src_synced[v] && quiet_end >= 0 &&
+           pkts[v].size() != 0 && fresh[v] && !in_flight[v] && spray_voq != v &&
+           seq_dist(ns[v], src_limit[v]) < RSF_SEQ_HALF &&
+           seq_dist(ns[v], src_limit[v]) >= pkts[v][0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -379,19 +464,11 @@ class crd_env;
     int reserved = 0;
     bit be_grant = 0;
 
-    if (vif.crd_chk !== '0) fail($sformatf("crd_chk = %b with no fault injected", vif.crd_chk));
+    if (!ecc_expected && vif.crd_chk !== '0)
+      fail($sformatf("crd_chk = %b with no fault injected", vif.crd_chk));
+    if (vif.crd_chk[RSF_CHK_ECC2]) ecc2_seen++;
 
-    // next_seq per sent cell
-    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
-      int seen = vif_next_seq(v);
-      if (!ns_init) ns[v] = seen;
-      else if (seen != ns[v]) begin
-        fail($sformatf("VOQ %0d next_seq %0d, model %0d", v, seen, ns[v]));
-        ns[v] = seen;
-      end
-      ns_ring[v][cycle%64] = ns[v];
-    end
-    ns_init = 1;
+    for (int v = 0; v < RSF_NUM_VOQ; v++) ns_ring[v][cycle%64] = ns[v];
 
     // quiet period
     if (enabled && cycle == enable_cycle + 2 && !quiet) fail("crd_quiet low right after enable");
@@ -403,45 +480,59 @@ class crd_env;
     end
     if (enabled && quiet_end >= 0 && quiet) fail("crd_quiet rose again after the quiet period");
 
-    // eligibility
+    // eligibility hints
     for (int v = 0; v < RSF_NUM_VOQ; v++) begin
       if (!vif.crd_voq_elig[v]) continue;
       elig_seen++;
       if (quiet) fail($sformatf("VOQ %0d eligible during the quiet period", v));
       if (!class_is_credit(v % RSF_NUM_CLASSES))
         fail($sformatf("VOQ %0d eligible in scheduled mode", v));
-      if (cond_hist[v][2:0] == 0 && cycle - src_event[v] > SETTLE)
-        fail($sformatf("VOQ %0d eligible, model: synced %0d limit %0d next_seq %0d head_len %0d cells %0d",
-                       v, src_synced[v], src_limit[v], ns[v], drv_head[v], drv_cells[v]));
+      if (cond_hist[v] == 0 && cycle - src_event[v] > SETTLE)
+        fail($sformatf("VOQ %0d eligible, model: synced %0d limit %0d next_seq %0d queue %0d fresh %0d",
+                       v, src_synced[v], src_limit[v], ns[v], pkts[v].size(), fresh[v]));
     end
 
-    // sync pulses
-    if (vif.crd_win_sync_valid) begin
-      int w = int'(vif.crd_win_sync_win);
-      int s = int'(vif.crd_win_sync_seq);
-      sync_pulses++;
-      if (exp_sync_seq[w].size() == 0)
-        fail($sformatf("unexpected sync of window %0d to %0d", w, s));
-      else begin
+    // packet go answers
+    if (vif.crd_go_done && cycle != go_cycle + RSF_GO_LAT)
+      fail($sformatf("go answer %0d cycles after the request", cycle - go_cycle));
+    if (!vif.crd_go_done && cycle == go_cycle + RSF_GO_LAT) fail("go request never answered");
+    if (vif.crd_go_done && vif.crd_go_ok) check_go();
+    else if (vif.crd_go_done) go_refused++;
+
+    // syncs toward rob
+    if (vif.crd_sync_valid) begin
+      int w = int'(vif.crd_sync_win);
+      int s = int'(vif.crd_sync_seq);
+      int held_cells = 0;
+      if (ack_due >= 0) fail($sformatf("sync of window %0d while window %0d waits for its ack", w, ack_win));
+      if (exp_sync_seq[w].size() != 0) begin
+        sync_pulses++;
         if (exp_sync_seq[w][0] != s)
           fail($sformatf("window %0d synced to %0d, request carried %0d", w, s, exp_sync_seq[w][0]));
         void'(exp_sync_seq[w].pop_front());
         void'(exp_sync_due[w].pop_front());
-      end
-      // the limit may follow the pulse by one cycle
-      if (vif_limit(w) != s) sync_lim_check[w] = s;
-      lim_prev[w] = s;
+        if (!vif.crd_win_upd_valid || int'(vif.crd_win_upd_win) != w || !vif.crd_win_upd_synced
+            || int'(vif.crd_win_upd_limit) != s)
+          fail($sformatf("sync of window %0d without its window update", w));
+      end else if (!win_applied[w]) begin
+        // an unsynced window hands its reservation back to rob
+        drop_syncs++;
+        if (s != lim_obs[w])
+          fail($sformatf("window %0d dropped at %0d, its limit is %0d", w, s, lim_obs[w]));
+      end else fail($sformatf("unexpected sync of window %0d to %0d", w, s));
+      if (int'(vif.crd_sync_epoch) == rob_epoch[w])
+        fail($sformatf("sync of window %0d keeps rob epoch %0d", w, rob_epoch[w]));
+      foreach (present[w][k]) if (present[w][k]) held_cells++;
+      drain += held_cells;
+      repeat (held_cells) drain_due.push_back(cycle + rand_range(5, 60));
+      rob_epoch[w] = int'(vif.crd_sync_epoch);
       win_event[w] = cycle;
       win_gen[w]++;
       freed[w] = s;
+      freed_sent[w] = s;
       foreach (present[w][k]) present[w][k] = 0;
-    end
-    for (int w = 0; w < RSF_NUM_WIN; w++) begin
-      if (sync_lim_check[w] >= 0 && !(vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w)) begin
-        if (vif_limit(w) != sync_lim_check[w])
-          fail($sformatf("window %0d limit %0d after its sync to %0d", w, vif_limit(w), sync_lim_check[w]));
-        sync_lim_check[w] = -1;
-      end
+      ack_due = cycle + rand_range(2, ACK_MAX);
+      ack_win = w;
     end
     for (int w = 0; w < RSF_NUM_WIN; w++)
       if (exp_sync_due[w].size() != 0 && cycle > exp_sync_due[w][0]) begin
@@ -450,38 +541,62 @@ class crd_env;
         void'(exp_sync_due[w].pop_front());
       end
 
+    // window updates, as rob keeps them
+    if (vif.crd_win_upd_valid) begin
+      int w = int'(vif.crd_win_upd_win);
+      int lim = int'(vif.crd_win_upd_limit);
+      bit sync_now = vif.crd_sync_valid && int'(vif.crd_sync_win) == w;
+      if (syn_obs[w] && vif.crd_win_upd_synced && lim != lim_obs[w] && !sync_now) begin
+        int span_after = seq_dist(freed[w], lim);
+        if (span_after > RSF_WINDOW)
+          fail($sformatf("window %0d grant to %0d with freed %0d breaks the window", w, lim, freed[w]));
+        check_grant(w, lim_obs[w], lim, reserved_now(), be_grant);
+      end
+      lim_obs[w] = lim;
+      syn_obs[w] = vif.crd_win_upd_synced;
+      next_obs[w] = int'(vif.crd_win_upd_src_next);
+    end
+
     // window state
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
-      bit synced = vif.crd_win_synced[w];
       bit settled = cycle - win_event[w] > SETTLE && cycle - win_update[w] > SETTLE;
-      if (settled && synced != win_applied[w] && exp_sync_seq[w].size() == 0)
-        fail($sformatf("window %0d synced %0d, model %0d", w, synced, win_applied[w]));
-      if (synced && cycle - win_event[w] > 2) begin
-        int span = seq_dist(freed[w], vif_limit(w));
+      if (settled && syn_obs[w] != win_applied[w] && exp_sync_seq[w].size() == 0)
+        fail($sformatf("window %0d synced %0d, model %0d", w, syn_obs[w], win_applied[w]));
+      if (syn_obs[w] && cycle - win_event[w] > 2) begin
+        int span = seq_dist(freed[w], lim_obs[w]);
         if (span > RSF_WINDOW)
-          fail($sformatf("window %0d limit %0d freed %0d breaks the window", w, vif_limit(w), freed[w]));
-        reserved += span;
+          fail($sformatf("window %0d limit %0d freed %0d breaks the window", w, lim_obs[w], freed[w]));
       end
-      if (settled && synced && win_applied[w] &&
-          int'(vif.crd_win_src_next[RSF_SEQ_W*w+:RSF_SEQ_W]) != win_next[w])
-        fail($sformatf("window %0d src_next %0d, last request %0d", w,
-                       int'(vif.crd_win_src_next[RSF_SEQ_W*w+:RSF_SEQ_W]), win_next[w]));
+      if (settled && syn_obs[w] && win_applied[w] && next_obs[w] != win_next[w])
+        fail($sformatf("window %0d src_next %0d, last request %0d", w, next_obs[w], win_next[w]));
     end
-    if (reserved > credit_space())
-      fail($sformatf("reserved space %0d over the credit space %0d", reserved, credit_space()));
-
-    // grants
-    for (int w = 0; w < RSF_NUM_WIN; w++) begin
-      int lim = vif_limit(w);
-      if (vif.crd_win_synced[w] && syn_prev[w] && lim != lim_prev[w]
-          && !(vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w))
-        check_grant(w, lim_prev[w], lim, reserved, be_grant);
-      // the limit may lag its sync pulse by a cycle
-      if (vif.crd_win_sync_valid && int'(vif.crd_win_sync_win) == w) lim_prev[w] = int'(vif.crd_win_sync_seq);
-      else lim_prev[w] = lim;
-      syn_prev[w] = vif.crd_win_synced[w];
-    end
+    reserved = reserved_now();
+    if (reserved + drain > credit_space())
+      fail($sformatf("reserved space %0d and %0d draining cells over the credit space %0d", reserved,
+                     drain, credit_space()));
     update_gc_ready(reserved, be_grant);
+
+    // peer masks and loss
+    if (vif.crd_peer_upd_valid) begin
+      int p = int'(vif.crd_peer_upd_peer);
+      peer_upds++;
+      if (int'(vif.crd_peer_upd_rx_mask) != rx_mask_seen[p] ||
+          int'(vif.crd_peer_upd_tx_mask) != tx_mask_seen[p])
+        fail($sformatf("peer %0d masks %b/%b, its cell carried %b/%b", p, vif.crd_peer_upd_rx_mask,
+                       vif.crd_peer_upd_tx_mask, 4'(rx_mask_seen[p]), 4'(tx_mask_seen[p])));
+    end
+    for (int p = 0; p < RSF_NUM_EP; p++) begin
+      bit lost = vif.crd_peer_lost[p];
+      if (lost && !peer_enabled(p)) fail($sformatf("disabled peer %0d lost", p));
+      if (lost && cycle - last_accept[p] < 3 * refresh)
+        fail($sformatf("peer %0d lost %0d cycles after its last control cell", p, cycle - last_accept[p]));
+      if (!lost && peer_enabled(p) && quiet_end >= 0 &&
+          cycle - max2(last_accept[p], quiet_end) > 6 * refresh)
+        fail($sformatf("peer %0d silent for %0d cycles and not lost", p,
+                       cycle - max2(last_accept[p], quiet_end)));
+      if (lost && !lost_prev[p]) unsync_peer(p);
+      lost_prev[p] = lost;
+    end
 
     // stale cells and restarts
     if (vif.crd_drop_evt[0]) begin
@@ -521,6 +636,42 @@ class crd_env;
       end
   endfunction
 
+  // Syncs go to rob one at a time and waiting windows are retried round robin,
+  // so a sync may wait for one sync of every other window and its ack.
+  function int sync_bound();
+    return 32 + RSF_NUM_WIN * (ACK_MAX + 12);
+  endfunction
+
+  function int reserved_now();
+    int total = 0;
+    for (int w = 0; w < RSF_NUM_WIN; w++) if (syn_obs[w]) total += seq_dist(freed[w], lim_obs[w]);
+    return total;
+  endfunction
+
+  // A packet start must be numbered from the flow's next_seq and fit under its limit.
+  function void check_go();
+    int v = go_voq;
+    int seq = int'(vif.crd_go_seq);
+    int len = int'(vif.crd_go_len);
+    bit settled = cycle - src_event[v] > SETTLE;
+    go_ok_count++;
+    if (seq != ns[v]) fail($sformatf("VOQ %0d go at seq %0d, model next_seq %0d", v, seq, ns[v]));
+    if (pkts[v].size() == 0) fail($sformatf("VOQ %0d go with no packet queued", v));
+    else if (len != pkts[v][0])
+      fail($sformatf("VOQ %0d go for %0d cells, head packet has %0d", v, len, pkts[v][0]));
+    if (!fresh[v] || in_flight[v]) fail($sformatf("VOQ %0d go for a head packet already started", v));
+    if (!src_synced[v] && settled) fail($sformatf("VOQ %0d go while unsynced", v));
+    if (seq_dist(seq, src_limit[v]) >= RSF_SEQ_HALF || seq_dist(seq, src_limit[v]) < len)
+      fail($sformatf("VOQ %0d go of cells %0d to %0d past limit %0d", v, seq, seq_add(seq, len - 1),
+                     src_limit[v]));
+    ns[v] = seq_add(seq, len);
+    fresh[v] = 0;
+    spray_voq = v;
+    spray_left = len;
+    spray_seq = seq;
+    spray_next = cycle + rand_range(0, 3);
+  endfunction
+
   function int max2(int a, int b);
     return a > b ? a : b;
   endfunction
@@ -554,13 +705,17 @@ class crd_env;
   endfunction
 
   // A best-effort grant while a guaranteed window has waited long with a grantable demand
-  function void update_gc_ready(int reserved, bit be_grant);
+  // Judged on what the unit has been told: the frees sent and the draining cells.
+  function void update_gc_ready(int reserved_model, bit be_grant);
+    int reserved = drain;
+    for (int w = 0; w < RSF_NUM_WIN; w++)
+      if (syn_obs[w]) reserved += seq_dist(freed_sent[w], lim_obs[w]);
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
       bit ready = 0;
       int lim = vif_limit(w);
-      if (class_is_gc(w % RSF_NUM_CLASSES) && vif.crd_win_synced[w] && win_applied[w]
+      if (class_is_gc(w % RSF_NUM_CLASSES) && syn_obs[w] && win_applied[w]
           && cycle - win_update[w] > SETTLE) begin
-        int span = seq_dist(freed[w], lim);
+        int span = seq_dist(freed_sent[w], lim);
         if (seq_ahead(win_end[w], lim)) begin
           int add = (seq_dist(lim, win_end[w]) + 3) / 4 * 4;
           ready = span + add <= RSF_WINDOW && reserved + add <= credit_space();
@@ -639,7 +794,8 @@ class crd_env;
           if (exp_resync_due[w] >= 0 && m.gnt_epoch[c] == exp_resync_epoch[w]) exp_resync_due[w] = -1;
         end else begin
           int lim = vif_limit(w);
-          if (!vif.crd_win_synced[w]) fail($sformatf("grant for unsynced window %0d", w));
+          if (!syn_obs[w] && exp_sync_seq[w].size() == 0 && cycle - win_event[w] > hold + SETTLE)
+            fail($sformatf("grant for unsynced window %0d", w));
           // a deferred sync leaves the window on its old epoch until freed catches up
           else if (cycle - win_event[w] > hold + SETTLE && exp_sync_seq[w].size() == 0
                    && m.gnt_epoch[c] != win_epoch[w])
@@ -658,26 +814,23 @@ class crd_env;
   // Stimulus, decided after the checks of a cycle
 
   function void drive();
-    // VOQ view, a pop shows in the cycle after it
-    if (pop_prev >= 0) begin
-      popped[pop_prev]++;
-      if (popped[pop_prev] == pkts[pop_prev][0]) begin
-        void'(pkts[pop_prev].pop_front());
-        popped[pop_prev] = 0;
-      end
-      pop_prev = -1;
-    end
-    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
-      int total = -popped[v];
+    // random packets of the host
+    for (int v = 0; v < RSF_NUM_VOQ; v++)
       if (pkt_pct != 0 && class_is_credit(v % RSF_NUM_CLASSES) && peer_enabled(v / RSF_NUM_CLASSES)
           && pkts[v].size() < 6 && $urandom_range(9999) < pkt_pct)
-        pkts[v].push_back(rand_range(1, max_len));
-      foreach (pkts[v][k]) total += pkts[v][k];
-      drv_cells[v] = total;
-      drv_head[v] = pkts[v].size() != 0 ? pkts[v][0] : 0;
-      cells_bus[RSF_VOQ_CNT_W*v+:RSF_VOQ_CNT_W] = RSF_VOQ_CNT_W'(total);
-      head_bus[RSF_SIZE_W*v+:RSF_SIZE_W] = RSF_SIZE_W'(drv_head[v]);
+        add_packet(v, rand_range(1, max_len));
+
+    // VOQ update stream, one per cycle
+    vif.ing_voq_upd_valid = 0;
+    if (upd_voq.size() != 0) begin
+      vif.ing_voq_upd_valid = 1;
+      vif.ing_voq_upd_voq = RSF_VOQ_W'(upd_voq.pop_front());
+      vif.ing_voq_upd_cells = RSF_VOQ_CNT_W'(upd_cells.pop_front());
+      vif.ing_voq_upd_head_len = RSF_SIZE_W'(upd_head.pop_front());
+      vif.ing_voq_upd_head_sched = 0;
+      vif.ing_voq_upd_head_new = upd_new.pop_front();
     end
+    for (int v = 0; v < RSF_NUM_VOQ; v++) vif.ing_voq_nonempty[v] = pkts[v].size() != 0;
 
     // control cells toward the unit, one per cycle
     for (int k = to_dut.size() - 1; k >= 0; k--)
@@ -686,8 +839,9 @@ class crd_env;
         to_dut.delete(k);
       end
     vif.spr_ctl_rx_valid = 0;
-    if (rx_fifo.size() != 0) begin
+    if (rx_fifo.size() != 0 && cycle - last_rx >= RX_SPACING) begin
       crd_flight f = rx_fifo.pop_front();
+      last_rx = cycle;
       vif.spr_ctl_rx_valid = 1;
       vif.spr_ctl_rx_src = RSF_EP_W'(f.peer);
       vif.spr_ctl_rx_seq = RSF_SEQ_W'(f.seq);
@@ -697,12 +851,7 @@ class crd_env;
     end
 
     // eligibility the unit may show next
-    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
-      bit cond = class_is_credit(v % RSF_NUM_CLASSES) && src_synced[v] && quiet_end >= 0
-              && drv_cells[v] != 0 && seq_dist(ns[v], src_limit[v]) < RSF_SEQ_HALF
-              && seq_dist(ns[v], src_limit[v]) >= drv_head[v];
-      cond_hist[v] = {cond_hist[v][6:0], cond};
-    end
+    for (int v = 0; v < RSF_NUM_VOQ; v++) cond_hist[v] = {cond_hist[v][6:0], go_allowed(v)};
 
     // taking control cells
     vif.spr_ctl_ready = 0;
@@ -736,18 +885,19 @@ class crd_env;
       end
     for (int p = 0; p < RSF_NUM_EP; p++) if (peer_enabled(p)) peers[p].step(cycle);
 
-    // spray engine
-    vif.spr_sent_valid = 0;
-    if (spray_auto) spray_step();
+    // packet starts and the cells of the packet in progress
+    vif.spr_go_valid = 0;
+    if (go_auto) go_step();
+    spray_step();
 
     // resequencing memory
     for (int k = arr_due.size() - 1; k >= 0; k--)
       if (arr_due[k] <= cycle) begin
         int w = arr_win[k];
-        if (arr_gen[k] == win_gen[w] && vif.crd_win_synced[w]) begin
-          if (seq_dist(freed[w], arr_seq[k]) >= seq_dist(freed[w], vif_limit(w)))
+        if (arr_gen[k] == win_gen[w] && syn_obs[w]) begin
+          if (seq_dist(freed[w], arr_seq[k]) >= seq_dist(freed[w], lim_obs[w]))
             fail($sformatf("granted cell %0d of window %0d outside freed %0d limit %0d", arr_seq[k], w,
-                           freed[w], vif_limit(w)));
+                           freed[w], lim_obs[w]));
           else present[w][arr_seq[k]] = 1;
         end
         arr_due.delete(k);
@@ -762,51 +912,81 @@ class crd_env;
           freed[w] = seq_add(freed[w], 1);
           cells_freed++;
         end
-    for (int w = 0; w < RSF_NUM_WIN; w++) freed_bus[RSF_SEQ_W*w+:RSF_SEQ_W] = RSF_SEQ_W'(freed[w]);
 
-    vif.ing_voq_cells = cells_bus;
-    vif.ing_voq_head_len = head_bus;
-    vif.rob_win_freed = freed_bus;
+    // frees, one window per cycle, and the answer to a sync
+    vif.rob_free_valid = 0;
+    for (int k = 0; k < RSF_NUM_WIN && cycle - last_free >= free_gap; k++) begin
+      int w = (free_ptr + k) % RSF_NUM_WIN;
+      if (freed[w] != freed_sent[w]) begin
+        vif.rob_free_valid = 1;
+        vif.rob_free_win = RSF_WIN_W'(w);
+        vif.rob_free_seq = RSF_SEQ_W'(freed[w]);
+        vif.rob_free_epoch = RSF_EPOCH_W'(rob_epoch[w]);
+        freed_sent[w] = freed[w];
+        free_ptr = (w + 1) % RSF_NUM_WIN;
+        last_free = cycle;
+        break;
+      end
+    end
+    vif.rob_sync_ack_valid = 0;
+    if (ack_due >= 0 && cycle >= ack_due) begin
+      vif.rob_sync_ack_valid = 1;
+      vif.rob_sync_ack_win = RSF_WIN_W'(ack_win);
+      ack_due = -1;
+    end
+    for (int k = drain_due.size() - 1; k >= 0; k--)
+      if (drain_due[k] <= cycle) begin
+        drain--;
+        drain_due.delete(k);
+      end
+    vif.rob_drain_cells = RSF_HELD_W'(drain);
     vif.sm_tv_req = (cycle % 512) == 100;
   endfunction
 
-  function void spray_step();
-    if (spray_voq < 0 && !vif.crd_quiet) begin
-      int best = -1;
-      for (int tier = 0; tier < 2 && best < 0; tier++)
-        for (int k = 0; k < RSF_NUM_VOQ; k++) begin
-          int v = (rr_ptr + k) % RSF_NUM_VOQ;
-          if (vif.crd_voq_elig[v] && class_is_gc(v % RSF_NUM_CLASSES) == (tier == 0)
-              && drv_cells[v] != 0 && cycle - last_pop[v] > 6 && pop_prev != v) begin
-            best = v;
-            break;
-          end
+  // One go outstanding at a time, on a hinted VOQ or, with go_any, on any VOQ with a packet
+  function void go_step();
+    if (spray_voq >= 0 || cycle - go_cycle <= RSF_GO_LAT || vif.crd_quiet) return;
+    for (int tier = 0; tier < 2; tier++)
+      for (int k = 0; k < RSF_NUM_VOQ; k++) begin
+        int v = (rr_ptr + k) % RSF_NUM_VOQ;
+        if ((vif.crd_voq_elig[v] || go_any) && class_is_gc(v % RSF_NUM_CLASSES) == (tier == 0)
+            && pkts[v].size() != 0 && !in_flight[v]) begin
+          issue_go(v);
+          return;
         end
-      if (best >= 0) begin
-        spray_voq = best;
-        spray_left = drv_head[best];
-        spray_next = cycle;
-        rr_ptr = (best + 1) % RSF_NUM_VOQ;
       end
+  endfunction
+
+  function void issue_go(int v);
+    vif.spr_go_valid = 1;
+    vif.spr_go_voq = RSF_VOQ_W'(v);
+    go_cycle = cycle;
+    go_voq = v;
+    rr_ptr = (v + 1) % RSF_NUM_VOQ;
+  endfunction
+
+  function void spray_step();
+    int v = spray_voq;
+    if (v < 0 || cycle < spray_next) return;
+    dat_due.push_back(cycle + pick_latency());
+    dat_peer.push_back(v / RSF_NUM_CLASSES);
+    dat_class.push_back(v % RSF_NUM_CLASSES);
+    dat_seq.push_back(spray_seq);
+    spray_seq = seq_add(spray_seq, 1);
+    last_pop[v] = cycle;
+    if (!in_flight[v]) begin
+      in_flight[v] = 1;
+      send_update(v, 0);
     end
-    if (spray_voq >= 0 && cycle >= spray_next) begin
-      int v = spray_voq;
-      int p = v / RSF_NUM_CLASSES;
-      vif.spr_sent_valid = 1;
-      vif.spr_sent_voq = RSF_VOQ_W'(v);
-      dat_due.push_back(cycle + pick_latency());
-      dat_peer.push_back(p);
-      dat_class.push_back(v % RSF_NUM_CLASSES);
-      dat_seq.push_back(ns[v]);
-      ns[v] = seq_add(ns[v], 1);
-      last_pop[v] = cycle;
-      pop_prev = v;
-      spray_left--;
-      spray_next = cycle + rand_range(4, 18);
-      if (spray_left == 0) begin
-        spray_voq = -1;
-        pkts_sent++;
-      end
+    spray_left--;
+    spray_next = cycle + rand_range(4, 18);
+    if (spray_left == 0) begin
+      void'(pkts[v].pop_front());
+      in_flight[v] = 0;
+      if (pkts[v].size() != 0) fresh[v] = 1;
+      send_update(v, pkts[v].size() != 0);
+      spray_voq = -1;
+      pkts_sent++;
     end
   endfunction
 
@@ -824,23 +1004,33 @@ class crd_env;
     vif.csr_quantum = quantum;
     vif.csr_drain_rate = RSF_TMO_W'(drain_rate);
     vif.csr_sched_part = RSF_PART_W'(sched_part);
-    vif.ing_voq_cells = '0;
-    vif.ing_voq_head_len = '0;
-    vif.spr_sent_valid = 0;
-    vif.spr_sent_voq = '0;
+    vif.ing_voq_upd_valid = 0;
+    vif.ing_voq_upd_voq = '0;
+    vif.ing_voq_upd_cells = '0;
+    vif.ing_voq_upd_head_len = '0;
+    vif.ing_voq_upd_head_sched = 0;
+    vif.ing_voq_upd_head_new = 0;
+    vif.ing_voq_nonempty = '0;
+    vif.ing_voq_sched = '0;
+    vif.spr_go_valid = 0;
+    vif.spr_go_voq = '0;
     vif.spr_ctl_ready = 0;
     vif.spr_ctl_rx_valid = 0;
     vif.spr_ctl_rx_src = '0;
     vif.spr_ctl_rx_seq = '0;
     vif.spr_ctl_rx_payload = '0;
     vif.spr_plane_active = plane_active;
-    vif.rob_win_freed = '0;
+    vif.spr_plane_rx_mask = plane_active;
+    vif.rob_sync_ack_valid = 0;
+    vif.rob_sync_ack_win = '0;
+    vif.rob_free_valid = 0;
+    vif.rob_free_win = '0;
+    vif.rob_free_seq = '0;
+    vif.rob_free_epoch = '0;
+    vif.rob_drain_cells = '0;
     vif.sm_kill = 0;
     vif.sm_latent = 0;
     vif.sm_tv_req = 0;
-    cells_bus = '0;
-    head_bus = '0;
-    freed_bus = '0;
     repeat (5) @(negedge vif.clk);
     vif.rst_n = 1;
     repeat (idle) begin
@@ -874,8 +1064,10 @@ class crd_env;
     if (seen_stale != exp_stale)
       fail($sformatf("stale control cell drops %0d, expected %0d", seen_stale, exp_stale));
     if (ann_in != 0 && restart_evts == 0) fail("peer restart announcements never reported");
-    $display("%s: %0d control cells taken, %0d sync pulses, %0d grants, %0d resyncs, %0d packets sent, %0d cells freed, %0d stale drops",
-             name, takes, sync_pulses, grants_seen, resyncs_seen, pkts_sent, cells_freed, seen_stale);
+    if (takes != 0 && peer_upds == 0) fail("no peer mask update for any accepted control cell");
+    $display("%s: %0d control cells taken, %0d sync pulses, %0d drop syncs, %0d grants, %0d resyncs, %0d goes (%0d refused), %0d packets sent, %0d cells freed, %0d stale drops",
+             name, takes, sync_pulses, drop_syncs, grants_seen, resyncs_seen, go_ok_count, go_refused,
+             pkts_sent, cells_freed, seen_stale);
   endfunction
 
   function void finish();

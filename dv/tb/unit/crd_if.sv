@@ -17,18 +17,35 @@ interface crd_if (
   logic [ 15:0] csr_drain_rate;
   logic [  8:0] csr_sched_part;
 
-  // source side
-  logic [767:0] ing_voq_cells;
-  logic [383:0] ing_voq_head_len;
-  logic         spr_sent_valid;
-  logic [  5:0] spr_sent_voq;
+  // VOQ updates and packet go
+  logic         ing_voq_upd_valid;
+  logic [  5:0] ing_voq_upd_voq;
+  logic [ 11:0] ing_voq_upd_cells;
+  logic [  5:0] ing_voq_upd_head_len;
+  logic         ing_voq_upd_head_sched;
+  logic         ing_voq_upd_head_new;
+  logic [ 63:0] ing_voq_nonempty;
+  logic [ 63:0] ing_voq_sched;
+  logic         spr_go_valid;
+  logic [  5:0] spr_go_voq;
+
+  // control cells
   logic         spr_ctl_ready;
   logic         spr_ctl_rx_valid;
   logic [  3:0] spr_ctl_rx_src;
   logic [ 11:0] spr_ctl_rx_seq;
   logic [495:0] spr_ctl_rx_payload;
+  logic [  3:0] spr_plane_rx_mask;
   logic [  3:0] spr_plane_active;
-  logic [767:0] rob_win_freed;
+
+  // rob
+  logic         rob_sync_ack_valid;
+  logic [  5:0] rob_sync_ack_win;
+  logic         rob_free_valid;
+  logic [  5:0] rob_free_win;
+  logic [ 11:0] rob_free_seq;
+  logic [  2:0] rob_free_epoch;
+  logic [  9:0] rob_drain_cells;
 
   // safety
   logic         sm_kill;
@@ -36,19 +53,30 @@ interface crd_if (
   logic         sm_tv_req;
 
   // outputs
+  logic         crd_go_done;
+  logic         crd_go_ok;
+  logic [ 11:0] crd_go_seq;
+  logic [  5:0] crd_go_len;
   logic [ 63:0] crd_voq_elig;
-  logic [767:0] crd_voq_next_seq;
   logic         crd_quiet;
   logic         crd_ctl_valid;
   logic [  3:0] crd_ctl_peer;
   logic [  3:0] crd_ctl_plane_mask;
   logic [495:0] crd_ctl_payload;
-  logic [767:0] crd_win_limit;
-  logic [ 63:0] crd_win_synced;
-  logic [767:0] crd_win_src_next;
-  logic         crd_win_sync_valid;
-  logic [  5:0] crd_win_sync_win;
-  logic [ 11:0] crd_win_sync_seq;
+  logic         crd_peer_upd_valid;
+  logic [  3:0] crd_peer_upd_peer;
+  logic [  3:0] crd_peer_upd_rx_mask;
+  logic [  3:0] crd_peer_upd_tx_mask;
+  logic [ 15:0] crd_peer_lost;
+  logic         crd_win_upd_valid;
+  logic [  5:0] crd_win_upd_win;
+  logic [ 11:0] crd_win_upd_limit;
+  logic [ 11:0] crd_win_upd_src_next;
+  logic         crd_win_upd_synced;
+  logic         crd_sync_valid;
+  logic [  5:0] crd_sync_win;
+  logic [ 11:0] crd_sync_seq;
+  logic [  2:0] crd_sync_epoch;
   logic [  0:0] crd_drop_evt;
   logic         crd_resync_evt;
   logic         crd_peer_restart_evt;

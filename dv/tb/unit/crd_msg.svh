@@ -12,10 +12,12 @@ class crd_msg;
   int gnt_limit  [RSF_NUM_CLASSES];
   bit restart;
   int rx_mask;
+  int tx_mask;
 
   function new();
     restart = 0;
-    rx_mask = 0;
+    rx_mask = 15;
+    tx_mask = 15;
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       req_valid[c] = 0;
       req_sync[c] = 0;
@@ -52,6 +54,7 @@ class crd_msg;
     end
     p[RSF_CTL_RESTART] = restart;
     p[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES] = RSF_NUM_PLANES'(rx_mask);
+    p[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES] = RSF_NUM_PLANES'(tx_mask);
     return p;
   endfunction
 
@@ -71,6 +74,7 @@ class crd_msg;
     end
     restart = p[RSF_CTL_RESTART];
     rx_mask = int'(p[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES]);
+    tx_mask = int'(p[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]);
   endfunction
 endclass
 

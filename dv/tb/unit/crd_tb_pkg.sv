@@ -10,6 +10,8 @@ package crd_tb_pkg;
   localparam int CTL_SPACING = 32;
   localparam int ANN_PERIOD = 256;
   localparam int SETTLE = 16;
+  localparam int ACK_MAX = 12;
+  localparam int RX_SPACING = 4;
 
   function automatic int seq_dist(int from, int to);
     return (to - from) & SEQ_MASK;

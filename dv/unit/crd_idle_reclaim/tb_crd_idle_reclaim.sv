@@ -33,7 +33,7 @@ module tb_crd_idle_reclaim;
   bit deferred_seen[NUM_HELD];
 
   function automatic int win_limit(int w);
-    return int'(bus.crd_win_limit[RSF_SEQ_W*w+:RSF_SEQ_W]);
+    return env.vif_limit(w);
   endfunction
 
   function automatic bit is_idle(int w);
@@ -63,11 +63,11 @@ module tb_crd_idle_reclaim;
     env.run(1);
 
     // a sync that overtakes an unfreed cell loses it
-    if (bus.crd_win_sync_valid) begin
-      automatic int w = int'(bus.crd_win_sync_win);
+    if (bus.crd_sync_valid) begin
+      automatic int w = int'(bus.crd_sync_win);
       if (freed_count[w] != flow_sent(w))
         env.fail($sformatf("window %0d synced to %0d with %0d of its %0d cells freed", w,
-                           int'(bus.crd_win_sync_seq), freed_count[w], flow_sent(w)));
+                           int'(bus.crd_sync_seq), freed_count[w], flow_sent(w)));
     end
   endtask
 
@@ -101,7 +101,7 @@ module tb_crd_idle_reclaim;
     run_steps(env.quiet_len + 1500);
     for (int w = 0; w < RSF_NUM_WIN; w++)
       if (env.peer_enabled(w / RSF_NUM_CLASSES) && env.class_is_credit(w % RSF_NUM_CLASSES)
-          && !bus.crd_win_synced[w])
+          && !env.syn_obs[w])
         env.fail($sformatf("window %0d not synced before the traffic", w));
 
     // one 64-byte packet on each idle flow
@@ -189,7 +189,7 @@ module tb_crd_idle_reclaim;
                            env.peers[p].s_epoch[c], idle_epoch[w]));
       if (!env.peers[p].s_synced[c])
         env.fail($sformatf("idle flow of window %0d not synced again", w));
-      if (!bus.crd_win_synced[w] || seq_dist(env.freed[w], win_limit(w)) != 0)
+      if (!env.syn_obs[w] || seq_dist(env.freed[w], win_limit(w)) != 0)
         env.fail($sformatf("window %0d still reserves %0d cells", w,
                            seq_dist(env.freed[w], win_limit(w))));
     end

@@ -15,7 +15,7 @@ module tb_crd_review;
   int voq_next;
 
   function automatic int win_limit(int w);
-    return int'(bus.crd_win_limit[RSF_SEQ_W*w+:RSF_SEQ_W]);
+    return env.vif_limit(w);
   endfunction
 
   // One request lane from peer 0 to the unit
@@ -85,7 +85,7 @@ module tb_crd_review;
     // stale, and it would force a resync if it were applied
     request(1, 0, 4, 900, 920, 30, seq_add(peer_seq, -2));
     env.run(2 * env.refresh);
-    if (!bus.crd_win_synced[1]) env.fail("row 2: window 1 lost its sync");
+    if (!env.syn_obs[1]) env.fail("row 2: window 1 lost its sync");
     if (env.resyncs_seen != 0) env.fail($sformatf("row 2: %0d resync grants", env.resyncs_seen));
     if (env.sync_pulses != 2) env.fail($sformatf("row 2: %0d window syncs, expected 2", env.sync_pulses));
     if (env.exp_stale != 1) env.fail("row 2: the late control cell was not the stale case");
