@@ -17,6 +17,7 @@ module rsf_rob_loss (
     input  wire [ 1:0] stamp_plane,
     input  wire [23:0] stamp_ts,
     input  wire        stamp_hold,
+    input  wire [ 1:0] stamp_hold_plane,
     input  wire        peer_upd_valid,
     input  wire [ 3:0] peer_upd_peer,
     input  wire [ 3:0] peer_upd_tx_mask,
@@ -57,8 +58,8 @@ module rsf_rob_loss (
   wire [               Planes-1:0] add_err;
   wire [               Planes-1:0] add_done_unused;
 
-  // Control stamps wait here until no data cell of rob's input is still on
-  // its way to presence, so a stamp never overtakes an earlier data cell.
+  // Control stamps wait here while a data cell of the same plane is still on
+  // its way to presence in rob's input, so a stamp never overtakes it.
   rsf_fifo #(
       .WIDTH(StampW),
       .DEPTH(4),
@@ -77,11 +78,11 @@ module rsf_rob_loss (
       .err  (queue_err)
   );
 
-  assign queue_pop   = ~queue_empty & ~stamp_hold & ~data_valid;
+  assign queue_pop   = ~queue_empty & ~(stamp_hold & (stamp_hold_plane == queued[TsW+:2])) & ~data_valid;
   assign write_valid = data_valid | queue_pop;
-  assign write_src   = data_valid ? data_src : queued[StampW-1-:4];
+  assign write_src = data_valid ? data_src : queued[StampW-1-:4];
   assign write_plane = data_valid ? data_plane : queued[TsW+:2];
-  assign write_ts    = data_valid ? data_ts : queued[TsW-1:0];
+  assign write_ts = data_valid ? data_ts : queued[TsW-1:0];
 
   // newest stamp per (source, plane)
   genvar s;

@@ -2,10 +2,12 @@
 // The word is cut into codewords of up to 64 data bits, each with its own
 // SECDED check byte. The raw RAM output is checked for an uncorrectable error
 // straight into a flag flop and registered before it is corrected, so the
-// corrected word appears in the second cycle after the read.
+// corrected word appears in the second cycle after the read. A word that has
+// never been written since reset reads as zero, so no init walk is needed.
 module rsf_rob_tab #(
     parameter integer DATA_W = 24,
-    parameter integer ADDR_W = 6
+    parameter integer ADDR_W = 6,
+    parameter integer DEPTH  = 64
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -45,6 +47,11 @@ module rsf_rob_tab #(
   wire [  Words-1:0] late_single;
   wire [  Words-1:0] late_double;
   wire               read_s1_q;
+  wire               known_s1_q;
+  wire               known_s2_q;
+  wire [  DEPTH-1:0] written_q;
+  reg  [  DEPTH-1:0] written_d;
+  wire               written_err;
   wire               double_d;
   wire               s1_err;
   wire               flag_err;
@@ -128,16 +135,36 @@ module rsf_rob_tab #(
     end
   endgenerate
 
-  // first cycle after the read
+  // words written since reset
+  always @* begin
+    written_d = written_q;
+    if (write_en) begin
+      written_d[write_addr] = 1'b1;
+    end
+  end
+
   rsf_preg #(
-      .WIDTH(1)
+      .WIDTH(DEPTH)
+  ) u_written (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (written_d),
+      .q    (written_q),
+      .err  (written_err)
+  );
+
+  // first and second cycle after the read
+  rsf_preg #(
+      .WIDTH(3)
   ) u_read_s1 (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (read_en),
-      .q    (read_s1_q),
+      .d    ({read_en, read_en & written_q[read_addr], known_s1_q}),
+      .q    ({read_s1_q, known_s1_q, known_s2_q}),
       .err  (s1_err)
   );
 
@@ -147,7 +174,7 @@ module rsf_rob_tab #(
     end
   end
 
-  assign double_d = read_s1_q & (|early_double);
+  assign double_d = known_s1_q & (|early_double);
 
   rsf_preg #(
       .WIDTH(1)
@@ -162,9 +189,9 @@ module rsf_rob_tab #(
   );
 
   // second cycle, corrected word
-  assign read_data   = fixed_pad[DATA_W-1:0];
-  assign read_single = (|late_single) & ~(|late_double);
-  assign err         = s1_err | flag_err;
+  assign read_data   = fixed_pad[DATA_W-1:0] & {DATA_W{known_s2_q}};
+  assign read_single = known_s2_q & (|late_single) & ~(|late_double);
+  assign err         = s1_err | flag_err | written_err;
 
   generate
     if (StoreW > RawW) begin : g_spare

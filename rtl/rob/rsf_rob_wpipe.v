@@ -32,6 +32,8 @@ module rsf_rob_wpipe (
     output wire [ 1:0] inflight,
     input  wire        block_valid,
     input  wire [ 5:0] block_win,
+    input  wire        hold_valid,
+    input  wire [ 5:0] hold_win,
     input  wire        w_pending,
     input  wire [ 5:0] w_win,
     input  wire        alloc_any,
@@ -215,6 +217,7 @@ module rsf_rob_wpipe (
   wire                              gap_source;
   wire                              gap;
   wire                              timed_out;
+  wire                              skip_hold;
   wire [             RSF_SEQ_W-1:0] skip_count;
   reg  [                StateW-1:0] new_st;
   reg  [            RSF_WINDOW-1:0] new_row;
@@ -559,6 +562,9 @@ module rsf_rob_wpipe (
   assign elapsed = now_q - since_q;
   assign timed_out = waiting_q && (elapsed >= csr_gap_timeout);
 
+  // A cell of this window already taken in may fill the gap, so it is not skipped
+  assign skip_hold = hold_valid && hold_win == s2_win;
+
   assign query_valid = s2_valid && s2_kind == KindScan && gap_cells;
   assign query_src = s2_win[RSF_WIN_W-1:RSF_CLASS_W];
   assign query_ts = bmin_valid_q ? bmin_ts_q : bmax_ts_q;
@@ -649,7 +655,7 @@ module rsf_rob_wpipe (
             new_st[Waiting] = 1'b1;
             new_st[SinceLo+:SinceW] = now_q;
           end
-          if (timed_out || (gap_cells && query_lost)) begin
+          if ((timed_out || (gap_cells && query_lost)) && !skip_hold) begin
             skip = 1'b1;
             skip_plane = ~timed_out;
             free_out = 1'b1;

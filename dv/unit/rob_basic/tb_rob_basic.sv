@@ -20,7 +20,7 @@ module tb_rob_basic;
     // reordered arrival
     env.reorder = 1;
     env.run(4000);
-    env.drain();
+    env.drain_all();
     if (env.released[5] < 300) env.fail($sformatf("only %0d cells released", env.released[5]));
     if (env.skips != 0) env.fail($sformatf("%0d gap skips with no loss", env.skips));
     env.finish();

@@ -23,7 +23,7 @@ module tb_rob_random;
       env.open_window(k * 5, k == 3 ? 4080 : int'($urandom_range(4095)));
     end
     env.run(40000);
-    env.drain();
+    env.drain_all();
     if (env.skips == 0) env.fail("no gap skip in a run with loss");
     env.finish();
     $finish;

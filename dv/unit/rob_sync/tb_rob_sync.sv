@@ -27,7 +27,7 @@ module tb_rob_sync;
     env.sync(9, 3000);
     env.run(1);
     env.run(1500);
-    env.drain();
+    env.drain_all();
     if (env.exp_drop[DROP_RESYNC] == 0) env.fail("no cell flushed by the syncs");
     env.finish();
     $finish;
