@@ -1,8 +1,10 @@
-// Plane receiver for one link, with a two-cell buffer. The header CRC-8 is
-// checked as beat 1 arrives and the payload CRC-16 runs four bytes per beat,
-// so each entry carries its verdict flags. A burst that ends early is still
-// committed, marked bad, so that its credit goes back. Link credit return and
-// the silence timer of the plane live here too.
+// Plane receiver for one link. Its two cells of buffer are a shift register
+// that assembles the arriving cell and a head register that holds a whole
+// cell for the output arbiter, so no entry needs a write or read multiplexer.
+// The header CRC-8 is checked as beat 1 arrives and the payload CRC-16 runs
+// four bytes per beat, so each cell carries its verdict flags. A burst that
+// ends early is still committed, marked bad, so that its credit goes back.
+// Link credit return and the silence timer of the plane live here too.
 module rsf_spr_rx (
     input  wire         clk,
     input  wire         rst_n,
@@ -31,69 +33,66 @@ module rsf_spr_rx (
   `include "rsf_cell.vh"
 
   localparam integer BeatW = RSF_PHASE_W;
-  localparam integer Entries = RSF_RX_BUF_CELLS;
-  localparam integer PtrW = $clog2(Entries);
-  localparam integer CountW = $clog2(Entries + 1);
   localparam integer FlagW = 3;
-  localparam integer PayloadBeats = RSF_CELL_BEATS - RSF_HDR_BEATS;
   localparam integer HalfW = RSF_LINK_W / 2;
   localparam integer LastBeatNum = RSF_CELL_BEATS - 1;
   localparam [BeatW-1:0] LastBeat = LastBeatNum[BeatW-1:0];
   localparam [BeatW-1:0] FirstPayloadBeat = RSF_HDR_BEATS[BeatW-1:0];
   localparam [BeatW-1:0] HdrLowBeat = 1;
-  localparam [CountW-1:0] FullCount = Entries[CountW-1:0];
   localparam [RSF_LINK_CRD_W-1:0] AllCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
   localparam [RSF_TMO_W-1:0] TimerMax = {RSF_TMO_W{1'b1}};
   localparam [15:0] CrcInit = 16'hFFFF;
 
   // Burst state
-  wire    [         BeatW-1:0] beat_q;
-  reg     [         BeatW-1:0] beat_d;
-  wire                         discard_q;
-  reg                          discard_d;
-  wire    [    RSF_LINK_W-1:0] hdr_hi_q;
-  wire                         hdr_ok_q;
-  wire    [              15:0] crc_run_q;
-  wire    [              15:0] crc_run_d;
+  wire [         BeatW-1:0] beat_q;
+  reg  [         BeatW-1:0] beat_d;
+  wire                      discard_q;
+  reg                       discard_d;
+  wire [    RSF_LINK_W-1:0] hdr_hi_q;
+  wire                      hdr_ok_q;
+  wire [              15:0] crc_run_q;
+  wire [              15:0] crc_run_d;
 
   // Buffer
-  reg     [  RSF_HDR_BITS-1:0] entry_hdr_q  [0:Entries-1];
-  reg     [ RSF_CELL_BITS-1:0] entry_data_q [0:Entries-1];
-  wire    [         FlagW-1:0] flag_q       [0:Entries-1];
-  wire    [       Entries-1:0] flag_err;
-  wire    [          PtrW-1:0] wr_ptr_q;
-  wire    [          PtrW-1:0] rd_ptr_q;
-  wire    [        CountW-1:0] count_q;
-  reg     [        CountW-1:0] count_d;
-  wire                         full;
+  reg  [  RSF_HDR_BITS-1:0] asm_hdr_q;
+  reg  [ RSF_CELL_BITS-1:0] asm_data_q;
+  wire [         FlagW-1:0] asm_flags_q;
+  wire                      asm_full_q;
+  wire                      asm_full_d;
+  wire                      asm_shift;
+  reg  [  RSF_HDR_BITS-1:0] head_hdr_q;
+  reg  [ RSF_CELL_BITS-1:0] head_data_q;
+  wire [         FlagW-1:0] head_flags_q;
+  wire                      head_valid_q;
+  wire                      head_valid_d;
+  wire                      transfer;
+  wire                      full;
 
   // Credits and silence
-  wire    [RSF_LINK_CRD_W-1:0] pending_q;
-  reg     [RSF_LINK_CRD_W-1:0] pending_d;
-  wire                         pulse_q;
-  wire                         pulse_d;
-  wire                         advertised_q;
-  wire                         advertise;
-  wire    [     RSF_TMO_W-1:0] silence_q;
-  wire    [     RSF_TMO_W-1:0] silence_d;
-  wire                         readvertise;
+  wire [RSF_LINK_CRD_W-1:0] pending_q;
+  reg  [RSF_LINK_CRD_W-1:0] pending_d;
+  wire                      pulse_q;
+  wire                      pulse_d;
+  wire                      advertised_q;
+  wire                      advertise;
+  wire [     RSF_TMO_W-1:0] silence_q;
+  wire [     RSF_TMO_W-1:0] silence_d;
+  wire                      readvertise;
 
-  wire                         flush;
-  wire                         in_burst;
-  wire                         write_ok;
-  wire                         beat_hdr_lo;
-  wire                         beat_last;
-  wire                         burst_short;
-  wire                         commit;
-  wire    [         FlagW-1:0] commit_flags;
-  wire    [               7:0] hdr_crc;
-  wire    [              15:0] crc_init;
-  wire    [    RSF_LINK_W-1:0] crc_chunk;
-  wire    [              15:0] crc_word;
-  wire    [              15:0] crc_last;
-  wire    [              10:0] err_vec;
-  integer                      entry;
-  integer                      word;
+  wire                      flush;
+  wire                      in_burst;
+  wire                      write_ok;
+  wire                      beat_hdr_lo;
+  wire                      beat_last;
+  wire                      burst_short;
+  wire                      commit;
+  wire [         FlagW-1:0] commit_flags;
+  wire [               7:0] hdr_crc;
+  wire [              15:0] crc_init;
+  wire [    RSF_LINK_W-1:0] crc_chunk;
+  wire [              15:0] crc_word;
+  wire [              15:0] crc_last;
+  wire [               9:0] err_vec;
 
   assign flush       = link_restart | ~csr_enable;
   assign in_burst    = (beat_q != {BeatW{1'b0}});
@@ -207,95 +206,75 @@ module rsf_spr_rx (
   assign commit = write_ok && (beat_last || burst_short);
   assign commit_flags = {beat_last, hdr_ok_q, crc_last == pl_rx_data[RSF_LINK_W-1:HalfW]};
 
-  // Buffer contents
+  // Assembly of the arriving cell
+  assign asm_shift = pl_rx_valid && write_ok && (beat_q >= FirstPayloadBeat);
+
   always @(posedge clk) begin
-    for (entry = 0; entry < Entries; entry = entry + 1) begin
-      if (write_ok && (wr_ptr_q == entry[PtrW-1:0])) begin
-        if (beat_hdr_lo) begin
-          entry_hdr_q[entry] <= {hdr_hi_q, pl_rx_data};
-        end
-        for (word = 0; word < PayloadBeats; word = word + 1) begin
-          if (pl_rx_valid && ({27'd0, beat_q} == word + RSF_HDR_BEATS)) begin
-            entry_data_q[entry][RSF_LINK_W*word+:RSF_LINK_W] <= pl_rx_data;
-          end
-        end
-      end
+    if (beat_hdr_lo && write_ok) begin
+      asm_hdr_q <= {hdr_hi_q, pl_rx_data};
+    end
+    if (asm_shift) begin
+      asm_data_q <= {pl_rx_data, asm_data_q[RSF_CELL_BITS-1:RSF_LINK_W]};
     end
   end
 
-  genvar g;
-  generate
-    for (g = 0; g < Entries; g = g + 1) begin : g_flag
-      rsf_preg #(
-          .WIDTH(FlagW)
-      ) u_flag (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (sm_latent),
-          .en   (commit && (wr_ptr_q == g)),
-          .d    (commit_flags),
-          .q    (flag_q[g]),
-          .err  (flag_err[g])
-      );
-    end
-  endgenerate
-
-  // Buffer pointers
-  assign full = (count_q == FullCount);
-
-  always @* begin
-    count_d = count_q;
-    if (flush) begin
-      count_d = {CountW{1'b0}};
-    end else if (commit && !head_pop) begin
-      count_d = count_q + 1'b1;
-    end else if (head_pop && !commit) begin
-      count_d = count_q - 1'b1;
-    end
-  end
+  // A full assembly register moves to the head as soon as the head is free.
+  // The sender has no credit while both are full, so no burst can overwrite
+  // it before the move.
+  assign full = asm_full_q && head_valid_q;
+  assign transfer = asm_full_q && (!head_valid_q || head_pop);
+  assign asm_full_d = !flush && (commit || (asm_full_q && !transfer));
+  assign head_valid_d = !flush && (transfer || (head_valid_q && !head_pop));
 
   rsf_preg #(
-      .WIDTH(PtrW)
-  ) u_wr_ptr (
+      .WIDTH(FlagW)
+  ) u_asm_flags (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (flush | commit),
-      .d    (flush ? {PtrW{1'b0}} : wr_ptr_q + 1'b1),
-      .q    (wr_ptr_q),
+      .en   (commit),
+      .d    (commit_flags),
+      .q    (asm_flags_q),
       .err  (err_vec[4])
   );
 
   rsf_preg #(
-      .WIDTH(PtrW)
-  ) u_rd_ptr (
+      .WIDTH(FlagW)
+  ) u_head_flags (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .en   (flush | head_pop),
-      .d    (flush ? {PtrW{1'b0}} : rd_ptr_q + 1'b1),
-      .q    (rd_ptr_q),
+      .en   (transfer),
+      .d    (asm_flags_q),
+      .q    (head_flags_q),
       .err  (err_vec[5])
   );
 
   rsf_preg #(
-      .WIDTH(CountW)
-  ) u_count (
+      .WIDTH(2)
+  ) u_occupancy (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (count_d),
-      .q    (count_q),
+      .d    ({asm_full_d, head_valid_d}),
+      .q    ({asm_full_q, head_valid_q}),
       .err  (err_vec[6])
   );
 
-  assign head_valid = (count_q != {CountW{1'b0}});
-  assign head_hdr = entry_hdr_q[rd_ptr_q];
-  assign head_data = entry_data_q[rd_ptr_q];
-  assign head_frame_ok = flag_q[rd_ptr_q][2];
-  assign head_hdr_ok = flag_q[rd_ptr_q][1];
-  assign head_crc16_ok = flag_q[rd_ptr_q][0];
+  always @(posedge clk) begin
+    if (transfer) begin
+      head_hdr_q  <= asm_hdr_q;
+      head_data_q <= asm_data_q;
+    end
+  end
+
+  assign head_valid = head_valid_q;
+  assign head_hdr = head_hdr_q;
+  assign head_data = head_data_q;
+  assign head_frame_ok = head_flags_q[2];
+  assign head_hdr_ok = head_flags_q[1];
+  assign head_crc16_ok = head_flags_q[0];
 
   // Silence timer
   assign rx_quiet = (silence_q >= csr_ka_period);
@@ -360,7 +339,6 @@ module rsf_spr_rx (
 
   assign pl_rx_credit = pulse_q;
 
-  assign err_vec[10]  = |flag_err;
   assign rx_err       = |err_vec;
 
 endmodule

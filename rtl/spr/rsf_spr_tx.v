@@ -37,6 +37,7 @@ module rsf_spr_tx (
   localparam integer FlagsW = RSF_HDR_SOP - RSF_HDR_CRC_HI;
   localparam integer StampLoW = RSF_HDR_BITS / 2 - RSF_HDR_TS_LO;
   localparam integer StampHiW = RSF_TS_W - StampLoW;
+  localparam integer ShiftW = RSF_CELL_BITS + RSF_LINK_W;
   localparam integer LastBeatNum = RSF_CELL_BEATS - 1;
   localparam [BeatW-1:0] LastBeat = LastBeatNum[BeatW-1:0];
   localparam [RSF_LINK_CRD_W-1:0] MaxCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
@@ -51,7 +52,7 @@ module rsf_spr_tx (
   wire [      StampHiW-1:0] stamp_hi_q;
   wire [      StampHiW-1:0] stamp_hi_next;
   wire [               7:0] crc_d;
-  reg  [ RSF_CELL_BITS-1:0] shift_q;
+  reg  [        ShiftW-1:0] shift_q;
   wire [RSF_LINK_CRD_W-1:0] credit_q;
   reg  [RSF_LINK_CRD_W-1:0] credit_d;
   wire [     RSF_TMO_W-1:0] stall_timer_q;
@@ -135,12 +136,13 @@ module rsf_spr_tx (
       .crc (crc_d)
   );
 
-  // Payload shift register
+  // Payload shift register. It shifts in every cycle, so it has no hold
+  // multiplexer, and the spare word at the bottom covers the beat-1 cycle.
   always @(posedge clk) begin
     if (load) begin
-      shift_q <= load_payload;
-    end else if (payload_next) begin
-      shift_q <= {{RSF_LINK_W{1'b0}}, shift_q[RSF_CELL_BITS-1:RSF_LINK_W]};
+      shift_q <= {load_payload, {RSF_LINK_W{1'b0}}};
+    end else begin
+      shift_q <= {{RSF_LINK_W{1'b0}}, shift_q[ShiftW-1:RSF_LINK_W]};
     end
   end
 
