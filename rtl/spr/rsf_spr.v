@@ -149,7 +149,6 @@ module rsf_spr (
   wire    [      RSF_CTL_BODY_W-1:0] ctl_body;
   wire    [      RSF_CTL_BODY_W-1:0] ka_body;
   wire    [      RSF_CTL_BODY_W-1:0] tx_body;
-  wire    [                    15:0] tx_crc16;
   wire    [           RSF_TMO_W-1:0] ld_ka_count;
   wire    [RSF_NUM_EP*RSF_SEQ_W-1:0] ctl_seq;
   wire    [          RSF_NUM_EP-1:0] ctl_seq_err;
@@ -304,7 +303,7 @@ module rsf_spr (
   assign ctl_seq_peer = ctl_seq[RSF_SEQ_W*crd_ctl_peer+:RSF_SEQ_W];
   assign ld_ka_count = tx_ka_count[RSF_TMO_W*ld_plane+:RSF_TMO_W];
 
-  // Control and keepalive bodies share one CRC-16 generator
+  // Control and keepalive bodies, the transmitter adds the CRC-16
   assign ctl_body = {
     crd_ctl_payload[RSF_CTL_BODY_W-1:RSF_CTL_RXMASK_HI+1],
     rx_mask_q,
@@ -314,15 +313,7 @@ module rsf_spr (
   assign ka_body = {{KaHighW{1'b0}}, ld_ka_count, {KaPadW{1'b0}}, ld_plane};
   assign tx_body = ld_ctrl ? ctl_body : ka_body;
 
-  rsf_crc16 #(
-      .DATA_BYTES(RSF_CTL_CRC_BYTES)
-  ) u_tx_crc16 (
-      .data(tx_body),
-      .lat (sm_latent),
-      .crc (tx_crc16)
-  );
-
-  assign load_payload = ld_cell ? ing_cell_data : {tx_crc16, tx_body};
+  assign load_payload = ld_cell ? ing_cell_data : {{(RSF_CELL_BITS - RSF_CTL_BODY_W) {1'b0}}, tx_body};
 
   assign load_hdr_top = ld_ctrl ? {crd_ctl_peer, csr_ep_id, ClassZero, RSF_KIND_CTRL, ctl_seq_peer} :
                         ld_keepalive ? {csr_ep_id, csr_ep_id, ClassZero, RSF_KIND_KEEPALIVE, {RSF_SEQ_W{1'b0}}} :
@@ -366,6 +357,7 @@ module rsf_spr (
           .link_restart   (link_restart[g]),
           .load           (load[g]),
           .load_keepalive (ld_keepalive),
+          .load_crc16     (!ld_cell),
           .load_hdr_top   (load_hdr_top),
           .load_flags     (load_flags),
           .load_payload   (load_payload),

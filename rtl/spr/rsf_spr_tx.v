@@ -2,8 +2,10 @@
 // cycles after the slot start, and beat 0 leaves in the next cycle. Every
 // beat is registered before the pin, so beat 0 carries the stamp's high byte
 // predicted one cycle ahead, and beat 1 takes the low bits and the header
-// CRC while beat 0 is on the wire. Link credits, the credit stall timer and
-// the keepalive timer of the plane live here too.
+// CRC while beat 0 is on the wire. The CRC-16 of a control or keepalive cell
+// runs four bytes per beat and replaces the top half of the last beat. Link
+// credits, the credit stall timer and the keepalive timer of the plane live
+// here too.
 module rsf_spr_tx (
     input  wire         clk,
     input  wire         rst_n,
@@ -17,6 +19,7 @@ module rsf_spr_tx (
     input  wire         link_restart,
     input  wire         load,
     input  wire         load_keepalive,
+    input  wire         load_crc16,
     input  wire [ 23:0] load_hdr_top,
     input  wire [  7:0] load_flags,
     input  wire [511:0] load_payload,
@@ -38,14 +41,25 @@ module rsf_spr_tx (
   localparam integer StampLoW = RSF_HDR_BITS / 2 - RSF_HDR_TS_LO;
   localparam integer StampHiW = RSF_TS_W - StampLoW;
   localparam integer ShiftW = RSF_CELL_BITS + RSF_LINK_W;
+  localparam integer HalfW = RSF_LINK_W / 2;
+  localparam [BeatW-1:0] FirstPayloadBeat = 1;
+  localparam [15:0] CrcInit = 16'hFFFF;
   localparam integer LastBeatNum = RSF_CELL_BEATS - 1;
   localparam [BeatW-1:0] LastBeat = LastBeatNum[BeatW-1:0];
+  localparam [BeatW-1:0] CrcBeat = LastBeat - 1'b1;
   localparam [RSF_LINK_CRD_W-1:0] MaxCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
   localparam [RSF_TMO_W-1:0] TimerMax = {RSF_TMO_W{1'b1}};
 
   wire                      busy_q;
   reg                       busy_d;
   wire [         BeatW-1:0] beat_q;
+  wire                      crc16_q;
+  wire [              15:0] crc_run_q;
+  wire [              15:0] crc_init;
+  wire [    RSF_LINK_W-1:0] crc_chunk;
+  wire [              15:0] crc_word;
+  wire [              15:0] crc_last;
+  wire                      crc_out;
   reg  [         BeatW-1:0] beat_d;
   wire [       HdrTopW-1:0] hdr_top_q;
   wire [        FlagsW-1:0] flags_q;
@@ -64,7 +78,7 @@ module rsf_spr_tx (
   wire                      payload_next;
   reg  [    RSF_LINK_W-1:0] beat_data;
   reg  [    RSF_LINK_W-1:0] data_q;
-  wire [               6:0] err_vec;
+  wire [               7:0] err_vec;
 
   // Beat counter
   always @* begin
@@ -116,14 +130,14 @@ module rsf_spr_tx (
 
   // Header fields
   rsf_preg #(
-      .WIDTH(HdrTopW + FlagsW + StampHiW)
+      .WIDTH(HdrTopW + FlagsW + StampHiW + 1)
   ) u_hdr (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (load),
-      .d    ({load_hdr_top, load_flags, stamp_hi_next}),
-      .q    ({hdr_top_q, flags_q, stamp_hi_q}),
+      .d    ({load_hdr_top, load_flags, stamp_hi_next, load_crc16}),
+      .q    ({hdr_top_q, flags_q, stamp_hi_q, crc16_q}),
       .err  (err_vec[2])
   );
 
@@ -146,12 +160,50 @@ module rsf_spr_tx (
     end
   end
 
+  // Running CRC-16 over the payload words as they are registered, chained
+  // one word at a time the same way as in the receiver
+  assign crc_init = (beat_q == FirstPayloadBeat) ? CrcInit : crc_run_q;
+  assign crc_chunk = shift_q[RSF_LINK_W-1:0] ^
+                     {{HalfW{1'b0}}, crc_init[7:0] ^ 8'hFF, crc_init[15:8] ^ 8'hFF};
+
+  rsf_crc16 #(
+      .DATA_BYTES(4)
+  ) u_crc_word (
+      .data(crc_chunk),
+      .lat (1'b0),
+      .crc (crc_word)
+  );
+
+  rsf_crc16 #(
+      .DATA_BYTES(2)
+  ) u_crc_last (
+      .data(crc_chunk[HalfW-1:0]),
+      .lat (sm_latent),
+      .crc (crc_last)
+  );
+
+  rsf_preg #(
+      .WIDTH(16)
+  ) u_crc_run (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (payload_next),
+      .d    (crc_word),
+      .q    (crc_run_q),
+      .err  (err_vec[7])
+  );
+
+  assign crc_out = crc16_q && (beat_q == CrcBeat);
+
   // Next beat on the link
   always @* begin
     if (load) begin
       beat_data = {load_hdr_top, stamp_hi_next};
     end else if (beat0) begin
       beat_data = {cal_stamp[StampLoW-1:0], flags_q, crc_d};
+    end else if (crc_out) begin
+      beat_data = {crc_last, shift_q[HalfW-1:0]};
     end else if (payload_next) begin
       beat_data = shift_q[RSF_LINK_W-1:0];
     end else begin
