@@ -137,11 +137,9 @@ module rsf_spr_sel (
   reg     [    RSF_NUM_VOQ-1:0] gc_voq;
   reg     [    RSF_NUM_VOQ-1:0] dest_reachable;
   reg     [    RSF_NUM_VOQ-1:0] current_voq;
-  wire    [    RSF_NUM_VOQ-1:0] request;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [    RSF_NUM_VOQ-1:0] unused_gc_grant;
-  wire    [    RSF_NUM_VOQ-1:0] unused_be_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [    RSF_NUM_VOQ-1:0] candidate;
+  wire    [    RSF_NUM_VOQ-1:0] candidate_gc_q;
+  wire    [    RSF_NUM_VOQ-1:0] candidate_be_q;
   wire    [      RSF_VOQ_W-1:0] gc_idx;
   wire    [      RSF_VOQ_W-1:0] be_idx;
   wire                          gc_any;
@@ -172,7 +170,7 @@ module rsf_spr_sel (
   wire                          pop_s4;
   wire    [         StageW-1:0] stage_s1_next;
   wire    [         StageW-1:0] stage_s2_next;
-  wire    [               11:0] err_vec;
+  wire    [               12:0] err_vec;
   integer                       class_index;
   integer                       open_index;
 
@@ -264,36 +262,43 @@ module rsf_spr_sel (
     end
   end
 
-  assign request = crd_voq_elig & ing_voq_nonempty & ~ing_voq_sched & dest_reachable & ~current_voq;
+  // The candidates are registered to keep the wide arbiters off the input
+  // paths. The packet in progress is masked after the register, because a
+  // go for its VOQ would only be refused.
+  assign candidate = crd_voq_elig & ing_voq_nonempty & ~ing_voq_sched & dest_reachable;
 
-  rsf_rr_arb #(
-      .N    (RSF_NUM_VOQ),
-      .IDX_W(RSF_VOQ_W)
-  ) u_arb_gc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .lat      (sm_latent),
-      .req      (request & gc_voq),
-      .advance  (go_issue & gc_any),
-      .grant    (unused_gc_grant),
-      .grant_idx(gc_idx),
-      .any      (gc_any),
-      .err      (err_vec[0])
+  rsf_preg #(
+      .WIDTH(2 * RSF_NUM_VOQ)
+  ) u_candidate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({candidate & gc_voq, candidate & ~gc_voq}),
+      .q    ({candidate_gc_q, candidate_be_q}),
+      .err  (err_vec[12])
   );
 
-  rsf_rr_arb #(
-      .N    (RSF_NUM_VOQ),
-      .IDX_W(RSF_VOQ_W)
-  ) u_arb_be (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .lat      (sm_latent),
-      .req      (request & ~gc_voq),
-      .advance  (go_issue & ~gc_any),
-      .grant    (unused_be_grant),
-      .grant_idx(be_idx),
-      .any      (be_any),
-      .err      (err_vec[1])
+  rsf_spr_pick u_pick_gc (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .lat    (sm_latent),
+      .req    (candidate_gc_q & ~current_voq),
+      .advance(go_issue & gc_any),
+      .idx    (gc_idx),
+      .any    (gc_any),
+      .err    (err_vec[0])
+  );
+
+  rsf_spr_pick u_pick_be (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .lat    (sm_latent),
+      .req    (candidate_be_q & ~current_voq),
+      .advance(go_issue & ~gc_any),
+      .idx    (be_idx),
+      .any    (be_any),
+      .err    (err_vec[1])
   );
 
   // One go outstanding, and only while no granted packet is waiting
