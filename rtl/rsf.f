@@ -9,6 +9,7 @@ rtl/ing/rsf_ing_voq.v
 // spr
 rtl/spr/rsf_spr.v
 rtl/spr/rsf_spr_health.v
+rtl/spr/rsf_spr_pick.v
 rtl/spr/rsf_spr_rx.v
 rtl/spr/rsf_spr_sel.v
 rtl/spr/rsf_spr_tx.v
