@@ -167,6 +167,10 @@ module rsf_spr (
   wire    [              Planes-1:0] head_crc16_ok;
   reg     [      ActionW*Planes-1:0] head_action;
   reg     [              Planes-1:0] head_needs_out;
+  wire    [      ActionW*Planes-1:0] head_action_q;
+  wire    [              Planes-1:0] head_needs_out_q;
+  wire    [              Planes-1:0] head_judged_q;
+  wire                               judge_err;
   wire    [              Planes-1:0] head_request;
   wire    [              Planes-1:0] head_grant;
   wire    [         RSF_PLANE_W-1:0] grant_plane;
@@ -453,8 +457,23 @@ module rsf_spr (
   end
 
   // One head leaves per cycle
-  assign out_free     = !out_valid_q || rob_rx_ready;
-  assign head_request = head_valid & (~head_needs_out | {Planes{out_free}}) & {Planes{csr_enable}};
+  assign out_free = !out_valid_q || rob_rx_ready;
+  // The verdicts are registered, so a head cell waits one cycle before it
+  // can be granted, and the wide output multiplexer starts from flops
+  rsf_preg #(
+      .WIDTH((ActionW + 2) * Planes)
+  ) u_judge (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({head_action, head_needs_out, head_valid & ~head_grant}),
+      .q    ({head_action_q, head_needs_out_q, head_judged_q}),
+      .err  (judge_err)
+  );
+
+  assign head_request = head_valid & head_judged_q & (~head_needs_out_q | {Planes{out_free}}) &
+                        {Planes{csr_enable}};
 
   rsf_rr_arb #(
       .N    (Planes),
@@ -471,7 +490,7 @@ module rsf_spr (
       .err      (arb_err)
   );
 
-  assign grant_action = head_action[ActionW*grant_plane+:ActionW];
+  assign grant_action = head_action_q[ActionW*grant_plane+:ActionW];
   assign grant_hdr    = head_hdr[RSF_HDR_BITS*grant_plane+:RSF_HDR_BITS];
   assign grant_data   = head_data[RSF_CELL_BITS*grant_plane+:RSF_CELL_BITS];
   assign ka_valid     = (grant_action == ActKeepalive) ? head_grant : {Planes{1'b0}};
@@ -569,7 +588,8 @@ module rsf_spr (
   assign spr_rx_ctl_evt = ctl_valid_q;
 
   // Checkers
-  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | (|tx_err) |
+  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
+                                   (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
                                    (|peer_mask_err);
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
