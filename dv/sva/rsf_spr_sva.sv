@@ -56,7 +56,7 @@ module rsf_spr_sva (
   localparam logic [1:0] KindSched = 2'd1;
   localparam int GoLat = 4;
   localparam int PopLat = 3;
-  localparam int DecisionToLoad = 4;
+  localparam int PrepToLoad = 5;
   localparam int CellBeats = 18;
 
   default clocking cb @(posedge clk);
@@ -64,17 +64,18 @@ module rsf_spr_sva (
 
   default disable iff (!rst_n);
 
-  // Decision-time history, the decision is four cycles before the load
-  logic [DecisionToLoad-1:0][ 3:0] active_history;
-  logic [DecisionToLoad-1:0][63:0] mask_history;
-  logic [DecisionToLoad-1:0][31:0] entry_history;
-  logic [DecisionToLoad-1:0]       locked_history;
+  // Plane state and calendar as judged in the preparation cycle, five
+  // cycles before the load
+  logic [PrepToLoad-1:0][ 3:0] active_history;
+  logic [PrepToLoad-1:0][63:0] mask_history;
+  logic [PrepToLoad-1:0][31:0] entry_history;
+  logic [PrepToLoad-1:0]       locked_history;
 
   always_ff @(posedge clk) begin
-    active_history <= {active_history[DecisionToLoad-2:0], spr_plane_active};
-    mask_history   <= {mask_history[DecisionToLoad-2:0], peer_rx_mask};
-    entry_history  <= {entry_history[DecisionToLoad-2:0], cal_entry};
-    locked_history <= {locked_history[DecisionToLoad-2:0], cal_locked};
+    active_history <= {active_history[PrepToLoad-2:0], spr_plane_active};
+    mask_history   <= {mask_history[PrepToLoad-2:0], peer_rx_mask};
+    entry_history  <= {entry_history[PrepToLoad-2:0], cal_entry};
+    locked_history <= {locked_history[PrepToLoad-2:0], cal_locked};
   end
 
   // Reference of the granted credit packets, in go order
@@ -275,16 +276,16 @@ module rsf_spr_sva (
 
     a_data_on_shared_plane :
     assert property (load[p] && (ld_credit || ld_sched) |->
-                     active_history[DecisionToLoad-1][p] &&
-                     mask_history[DecisionToLoad-1][4*ld_voq[5:2]+p]);
+                     active_history[PrepToLoad-1][p] &&
+                     mask_history[PrepToLoad-1][4*ld_voq[5:2]+p]);
 
     // A scheduled cell goes only in a slot whose calendar entry names it
     a_sched_own_slot :
     assert property (ld_sched && ld_plane == 2'(p) |->
-                     locked_history[DecisionToLoad-1] &&
-                     entry_history[DecisionToLoad-1][8*p+6] &&
-                     entry_history[DecisionToLoad-1][8*p+:4] == ld_voq[5:2] &&
-                     entry_history[DecisionToLoad-1][8*p+4+:2] == ld_voq[1:0]);
+                     locked_history[PrepToLoad-1] &&
+                     entry_history[PrepToLoad-1][8*p+6] &&
+                     entry_history[PrepToLoad-1][8*p+:4] == ld_voq[5:2] &&
+                     entry_history[PrepToLoad-1][8*p+4+:2] == ld_voq[1:0]);
   end
 
 endmodule

@@ -64,12 +64,31 @@ module rsf_spr_sel (
   localparam [RSF_PHASE_W-1:0] DecidePhase1 = Phase1Num[RSF_PHASE_W-1:0];
   localparam [RSF_PHASE_W-1:0] DecidePhase2 = Phase2Num[RSF_PHASE_W-1:0];
   localparam [RSF_PHASE_W-1:0] DecidePhase3 = Phase3Num[RSF_PHASE_W-1:0];
+  localparam [RSF_PHASE_W-1:0] PrepPhase0 = DecidePhase0 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] PrepPhase1 = DecidePhase1 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] PrepPhase2 = DecidePhase2 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] PrepPhase3 = DecidePhase3 - 1'b1;
+  localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 6;
   localparam integer EntryValidBit = 6;
   localparam [LenW-1:0] LenOne = 1;
 
   // Slot decision
+  wire                          prep_now;
+  reg     [    RSF_PLANE_W-1:0] prep_plane;
+  wire                          prep_sched;
+  wire                          prep_sched_path;
+  wire                          prep_data;
+  wire                          prepped_q;
+  wire    [    RSF_PLANE_W-1:0] plane;
+  wire    [      RSF_VOQ_W-1:0] sched_voq_q;
+  wire                          sched_q;
+  wire                          returning_q;
+  wire                          sched_path_q;
+  wire                          data_path_q;
+  wire                          ka_due_q;
+  reg     [    RSF_PHASE_W-1:0] decide_phase;
   wire                          decide;
-  reg     [    RSF_PLANE_W-1:0] plane;
+  wire                          credit_now;
   wire                          slot_open;
   wire                          can_send;
   wire                          want_ctl;
@@ -89,10 +108,10 @@ module rsf_spr_sel (
   wire    [       RSF_EP_W-1:0] entry_dest;
   wire                          entry_in_flight;
   wire                          entry_returning;
+  wire                          entry_open;
   wire                          entry_held;
   wire                          sched_head;
   wire                          sched_want;
-  wire                          sched_path_ok;
   wire                          take_sched;
 
   // Scheduled packets in progress
@@ -170,54 +189,111 @@ module rsf_spr_sel (
   wire                          pop_s4;
   wire    [         StageW-1:0] stage_s1_next;
   wire    [         StageW-1:0] stage_s2_next;
-  wire    [               12:0] err_vec;
+  wire    [               13:0] err_vec;
   integer                       class_index;
   integer                       open_index;
 
-  // Decision cycle, one before each plane's slot start
-  assign decide = (cal_phase == DecidePhase0) || (cal_phase == DecidePhase1) ||
-                  (cal_phase == DecidePhase2) || (cal_phase == DecidePhase3);
+  // Preparation cycle, one before each decision. Everything that comes from
+  // slow state is judged here for the plane about to decide, which keeps the
+  // decision itself short. What is judged a cycle early can only lag, and a
+  // lag only ever withholds a cell, except for the link credit, which is
+  // checked in the decision cycle.
+  assign prep_now = (cal_phase == PrepPhase0) || (cal_phase == PrepPhase1) ||
+                    (cal_phase == PrepPhase2) || (cal_phase == PrepPhase3);
 
   always @* begin
-    if (cal_phase == DecidePhase1) begin
-      plane = 2'd1;
-    end else if (cal_phase == DecidePhase2) begin
-      plane = 2'd2;
-    end else if (cal_phase == DecidePhase3) begin
-      plane = 2'd3;
+    if (cal_phase == PrepPhase1) begin
+      prep_plane = 2'd1;
+    end else if (cal_phase == PrepPhase2) begin
+      prep_plane = 2'd2;
+    end else if (cal_phase == PrepPhase3) begin
+      prep_plane = 2'd3;
     end else begin
-      plane = 2'd0;
+      prep_plane = 2'd0;
     end
   end
 
-  assign slot_open = decide && csr_enable && !sm_kill;
-
   // Calendar entry of the slot about to start
-  assign entry = cal_entry[RSF_CAL_ENTRY_W*plane+:RSF_CAL_ENTRY_W];
+  assign entry = cal_entry[RSF_CAL_ENTRY_W*prep_plane+:RSF_CAL_ENTRY_W];
   assign entry_dest = entry[RSF_EP_W-1:0];
   assign entry_voq = {entry_dest, entry[RSF_EP_W+:RSF_CLASS_W]};
 
   // A VOQ whose cell is still on its way back from rsf_ing must not be judged
-  // by the summaries, which may not have seen that pop yet. When the cell
-  // returns in this cycle its EOP flag tells us whether more cells follow.
+  // by the summaries, which may not have seen that pop yet. The cell in the
+  // third stage returns in the decision cycle, where its EOP flag tells us
+  // whether more cells follow.
   assign entry_in_flight = (sched_s1 && (voq_s1 == entry_voq)) ||
-                           (sched_s2 && (stage_s2[RSF_SEQ_W+:RSF_VOQ_W] == entry_voq)) ||
-                           (sched_s3 && (stage_s3[RSF_SEQ_W+:RSF_VOQ_W] == entry_voq));
-  assign entry_returning = sched_return && (ld_voq == entry_voq);
-  assign entry_held = (hold_count_q != {HoldW{1'b0}}) && (hold_voq_q == entry_voq);
+                           (sched_s2 && (stage_s2[RSF_SEQ_W+:RSF_VOQ_W] == entry_voq));
+  assign entry_returning = sched_s3 && (stage_s3[RSF_SEQ_W+:RSF_VOQ_W] == entry_voq);
+  assign entry_held = ((hold_count_q != {HoldW{1'b0}}) && (hold_voq_q == entry_voq)) ||
+                      (hold_start && (ld_voq == entry_voq));
+  assign entry_open = open_q[entry_voq] || (sched_return && (ld_voq == entry_voq) && !ing_cell_eop);
 
-  assign sched_head = entry_returning ? !ing_cell_eop :
-                      !entry_in_flight && !entry_held &&
-                      (open_q[entry_voq] || (ing_voq_sched[entry_voq] && ing_voq_nonempty[entry_voq]));
+  assign sched_head = !entry_in_flight && !entry_held &&
+                      (entry_returning || entry_open ||
+                       (ing_voq_sched[entry_voq] && ing_voq_nonempty[entry_voq]));
 
-  assign sched_want = slot_open && cal_locked && !crd_quiet && entry[EntryValidBit] && sched_head;
-  assign sched_path_ok = plane_active[plane] && peer_rx_mask[{entry_dest, plane}] &&
-                         tx_credit_avail[plane];
-  assign take_sched = sched_want && sched_path_ok;
-  assign sched_miss = sched_want && !sched_path_ok;
+  assign prep_sched = cal_locked && !crd_quiet && entry[EntryValidBit] && sched_head;
+  assign prep_sched_path = plane_active[prep_plane] && peer_rx_mask[{entry_dest, prep_plane}];
+
+  assign pkt_dest = pkt_voq_q[RSF_VOQ_W-1:RSF_CLASS_W];
+  assign prep_data = pkt_active_q && plane_active[prep_plane] && peer_rx_mask[{pkt_dest, prep_plane}];
+
+  rsf_preg #(
+      .WIDTH(PrepW)
+  ) u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(sm_latent),
+      .en(1'b1),
+      .d({
+        prep_now,
+        prep_plane,
+        entry_voq,
+        prep_sched,
+        entry_returning,
+        prep_sched_path,
+        prep_data,
+        tx_ka_due[prep_plane],
+        tx_ka_due[prep_plane] && rx_quiet[prep_plane]
+      }),
+      .q({
+        prepped_q,
+        plane,
+        sched_voq_q,
+        sched_q,
+        returning_q,
+        sched_path_q,
+        data_path_q,
+        ka_due_q,
+        ka_urgent
+      }),
+      .err(err_vec[13])
+  );
+
+  // Decision cycle, one before each plane's slot start. A realignment of the
+  // slot counters can break the step from preparation to decision, and that
+  // slot is then left empty.
+  assign decide = prepped_q && (cal_phase == decide_phase);
+
+  always @* begin
+    case (plane)
+      2'd1: decide_phase = DecidePhase1;
+      2'd2: decide_phase = DecidePhase2;
+      2'd3: decide_phase = DecidePhase3;
+      default: decide_phase = DecidePhase0;
+    endcase
+  end
+
+  assign slot_open = decide && csr_enable && !sm_kill;
+  assign credit_now = tx_credit_avail[plane];
+
+  assign sched_want = slot_open && sched_q && !(returning_q && ing_cell_eop);
+  assign take_sched = sched_want && sched_path_q && credit_now;
+  assign sched_miss = sched_want && !(sched_path_q && credit_now);
 
   // Other traffic in the slot
-  assign can_send = slot_open && tx_credit_avail[plane] && !take_sched;
+  assign can_send = slot_open && credit_now && !take_sched;
 
   // Control cells also keep to planes the peer can hear, unless it shares
   // none with us, in which case any active plane is better than blocking
@@ -226,15 +302,12 @@ module rsf_spr_sel (
   assign want_ctl = crd_ctl_valid && crd_ctl_plane_mask[plane] && plane_active[plane] &&
                     ctl_plane_ok && !ctl_busy;
 
-  assign pkt_dest = pkt_voq_q[RSF_VOQ_W-1:RSF_CLASS_W];
-  assign want_data = pkt_active_q && plane_active[plane] && !crd_quiet &&
-                     peer_rx_mask[{pkt_dest, plane}];
+  assign want_data = data_path_q && pkt_active_q && !crd_quiet;
 
   // A due keepalive waits for an idle slot, unless the receiver of the plane
   // has heard nothing for a keepalive period. Then it goes ahead of control
   // and data, so one-way traffic cannot starve the plane of its own keepalives.
-  assign ka_urgent = tx_ka_due[plane] && rx_quiet[plane];
-  assign take_ka = can_send && (ka_urgent || (tx_ka_due[plane] && !want_ctl && !want_data));
+  assign take_ka = can_send && (ka_urgent || (ka_due_q && !want_ctl && !want_data));
   assign take_ctl = can_send && !ka_urgent && want_ctl;
   assign take_data = can_send && !ka_urgent && !want_ctl && want_data;
 
@@ -402,7 +475,7 @@ module rsf_spr_sel (
     take_sched | take_data,
     plane,
     kind_d,
-    take_sched ? entry_voq : pkt_voq_q,
+    take_sched ? sched_voq_q : pkt_voq_q,
     pkt_seq_q
   };
 
