@@ -149,7 +149,6 @@ module rsf_spr (
   wire    [      RSF_CTL_BODY_W-1:0] ctl_body;
   wire    [      RSF_CTL_BODY_W-1:0] ka_body;
   wire    [      RSF_CTL_BODY_W-1:0] tx_body;
-  wire    [                    15:0] tx_crc16;
   wire    [           RSF_TMO_W-1:0] ld_ka_count;
   wire    [RSF_NUM_EP*RSF_SEQ_W-1:0] ctl_seq;
   wire    [          RSF_NUM_EP-1:0] ctl_seq_err;
@@ -168,6 +167,10 @@ module rsf_spr (
   wire    [              Planes-1:0] head_crc16_ok;
   reg     [      ActionW*Planes-1:0] head_action;
   reg     [              Planes-1:0] head_needs_out;
+  wire    [      ActionW*Planes-1:0] head_action_q;
+  wire    [              Planes-1:0] head_needs_out_q;
+  wire    [              Planes-1:0] head_judged_q;
+  wire                               judge_err;
   wire    [              Planes-1:0] head_request;
   wire    [              Planes-1:0] head_grant;
   wire    [         RSF_PLANE_W-1:0] grant_plane;
@@ -304,7 +307,7 @@ module rsf_spr (
   assign ctl_seq_peer = ctl_seq[RSF_SEQ_W*crd_ctl_peer+:RSF_SEQ_W];
   assign ld_ka_count = tx_ka_count[RSF_TMO_W*ld_plane+:RSF_TMO_W];
 
-  // Control and keepalive bodies share one CRC-16 generator
+  // Control and keepalive bodies, the transmitter adds the CRC-16
   assign ctl_body = {
     crd_ctl_payload[RSF_CTL_BODY_W-1:RSF_CTL_RXMASK_HI+1],
     rx_mask_q,
@@ -314,15 +317,7 @@ module rsf_spr (
   assign ka_body = {{KaHighW{1'b0}}, ld_ka_count, {KaPadW{1'b0}}, ld_plane};
   assign tx_body = ld_ctrl ? ctl_body : ka_body;
 
-  rsf_crc16 #(
-      .DATA_BYTES(RSF_CTL_CRC_BYTES)
-  ) u_tx_crc16 (
-      .data(tx_body),
-      .lat (sm_latent),
-      .crc (tx_crc16)
-  );
-
-  assign load_payload = ld_cell ? ing_cell_data : {tx_crc16, tx_body};
+  assign load_payload = ld_cell ? ing_cell_data : {{(RSF_CELL_BITS - RSF_CTL_BODY_W) {1'b0}}, tx_body};
 
   assign load_hdr_top = ld_ctrl ? {crd_ctl_peer, csr_ep_id, ClassZero, RSF_KIND_CTRL, ctl_seq_peer} :
                         ld_keepalive ? {csr_ep_id, csr_ep_id, ClassZero, RSF_KIND_KEEPALIVE, {RSF_SEQ_W{1'b0}}} :
@@ -366,6 +361,7 @@ module rsf_spr (
           .link_restart   (link_restart[g]),
           .load           (load[g]),
           .load_keepalive (ld_keepalive),
+          .load_crc16     (!ld_cell),
           .load_hdr_top   (load_hdr_top),
           .load_flags     (load_flags),
           .load_payload   (load_payload),
@@ -461,8 +457,23 @@ module rsf_spr (
   end
 
   // One head leaves per cycle
-  assign out_free     = !out_valid_q || rob_rx_ready;
-  assign head_request = head_valid & (~head_needs_out | {Planes{out_free}}) & {Planes{csr_enable}};
+  assign out_free = !out_valid_q || rob_rx_ready;
+  // The verdicts are registered, so a head cell waits one cycle before it
+  // can be granted, and the wide output multiplexer starts from flops
+  rsf_preg #(
+      .WIDTH((ActionW + 2) * Planes)
+  ) u_judge (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({head_action, head_needs_out, head_valid & ~head_grant}),
+      .q    ({head_action_q, head_needs_out_q, head_judged_q}),
+      .err  (judge_err)
+  );
+
+  assign head_request = head_valid & head_judged_q & (~head_needs_out_q | {Planes{out_free}}) &
+                        {Planes{csr_enable}};
 
   rsf_rr_arb #(
       .N    (Planes),
@@ -479,7 +490,7 @@ module rsf_spr (
       .err      (arb_err)
   );
 
-  assign grant_action = head_action[ActionW*grant_plane+:ActionW];
+  assign grant_action = head_action_q[ActionW*grant_plane+:ActionW];
   assign grant_hdr    = head_hdr[RSF_HDR_BITS*grant_plane+:RSF_HDR_BITS];
   assign grant_data   = head_data[RSF_CELL_BITS*grant_plane+:RSF_CELL_BITS];
   assign ka_valid     = (grant_action == ActKeepalive) ? head_grant : {Planes{1'b0}};
@@ -577,7 +588,8 @@ module rsf_spr (
   assign spr_rx_ctl_evt = ctl_valid_q;
 
   // Checkers
-  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | (|tx_err) |
+  assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
+                                   (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
                                    (|peer_mask_err);
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
