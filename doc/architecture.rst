@@ -103,8 +103,10 @@ VOQ updates (rsf_ing to rsf_crd and rsf_spr)
    (length of the head packet in cells, 0 when empty),
    ``ing_voq_upd_head_sched`` (the head packet was accepted in scheduled
    mode) and ``ing_voq_upd_head_new`` (the head packet changed with this
-   update: an append to an empty VOQ, or the pop of the head packet's EOP
-   cell with another packet behind it). The summary flops
+   update: an append to an empty VOQ, or the pop or flush of the head
+   packet's EOP cell with another packet behind it). rsf_ing also watches the
+   packet go below, so that a flush never takes a packet that has started.
+   The summary flops
    ``ing_voq_nonempty`` and ``ing_voq_sched`` (head packet is scheduled)
    hold one bit per VOQ.
 
@@ -214,6 +216,151 @@ Configuration and safety
    its checker flags as one vector per checker class to rsf_sm, which keeps
    a sticky status per unit and class and raises ``fault``. With fail-silent
    set, rsf_sm forces the plane transmitters and both host ports inactive.
+
+Ingress
+-------
+
+rsf_ing takes host packets on ``s_axis``, cuts them into cells and keeps them
+in the 2,048-cell buffer until rsf_spr pops them. ``rsf_ing_rx`` holds a
+two-beat skid register and three cell assembly buffers and checks each packet
+at ``tlast``. The write stage in ``rsf_ing`` stores each cell at a spare
+address taken from the free list, chains the cells of a packet as they come
+and, at the last cell, appends the whole chain to its VOQ or returns it to the
+free list. The link RAM holds one word per cell: the next pointer and, in the
+last cell of a packet, the descriptor (length, bytes in the last cell,
+scheduled flag) of the packet that follows. A pop reads the cell buffer and
+the link word of the VOQ head in the cycle it arrives, and the cell leaves
+``RSF_POP_LAT`` (3) cycles later after SECDED correction.
+
+VOQ state
+~~~~~~~~~
+
+The state of the 64 VOQs lives in ``rsf_ing_voq``. We split it by who needs
+it when.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Store
+     - Fields
+     - Why it sits there
+   * - Table, ``rsf_ram_2p`` of 64 x 19 bits
+     - head packet length, bytes in its last cell, cells already popped from
+       it, scheduled flag, parity
+     - Only the pipeline reads it, one cycle after the request
+   * - Head register file, 64 x 11 bits
+     - head cell address
+     - A pop must address the cell buffer and the link RAM in its own cycle
+       to keep ``RSF_POP_LAT`` at 3
+   * - Tail register file, 64 x 11 bits
+     - tail cell address
+     - The append writes the old tail's link word in the write stage's own
+       cycle, which is the only cycle the write stage owns port B of the link
+       RAM without a pop
+   * - Count register file, 64 x 12 bits
+     - cells queued
+     - The queue cap in ``rsf_ing_rx`` needs the count of the beat's VOQ in
+       the cycle of the beat
+   * - Summary flops, 3 x 64 bits
+     - ``ing_voq_nonempty``, ``ing_voq_sched``, head busy
+     - Flush selection and the other units
+
+Each register file word is an ``rsf_preg`` with its own parity, so the
+pointers and counts have the same protection as before. The table word
+carries even parity and is initialized while the free list is built. We use
+parity rather than SECDED here because the 1,216 bits are flops (the RAM
+wrapper keeps tables of up to 4,096 bits out of macros), a single upset is
+the fault we must catch, and a correcting decoder would sit in the same
+stage-1 path as the link RAM decoder. A parity error in a table word read by
+the pipeline is registered into the parity checker flag, which raises
+``fault``.
+
+The pipeline takes one request per cycle, in this order of priority: a pop
+from rsf_spr, an append from the write stage, a flush step. Stage 0 reads the
+table word. Stage 1 computes the new word, writes it back, writes the head
+and count register files and loads the VOQ update register. A request in
+stage 0 for the VOQ that stage 1 writes gets the old word from the RAM, so the
+word written in the previous cycle is kept and forwarded. The register files
+are read in stage 1 and are always current, with one exception: an append
+writes its count in stage 0, so when stage 1 steps the same VOQ in that cycle
+the append's write already takes the step's cell off.
+
+For a pop, stage 1 also has the link word of the popped cell. If the cell is
+not the last of its packet, the position advances. If it is the last and more
+cells follow, the next packet's descriptor from the link word becomes the new
+head packet and the head pointer takes the next pointer. The cell's SOP, EOP
+and size go to the second stage of the pop pipeline from the table word.
+
+The accesses per cycle are well inside the ports. In the worst case
+(65-byte packets, two cells each, at the full host rate) there are at most
+4 pops per 18 cycles and one append per 5 cycles, so the table sees about
+0.42 requests per cycle against one read and one write per cycle. Flush steps
+use the cycles left over, at most one every other cycle. Port A of the link
+RAM reads for pops (4 per 18 cycles), allocations (2 per 5 cycles) and flush
+steps. Port B writes for pops and flush steps (the freed cell goes to the
+free list), for the link of every cell that is not the last of its packet,
+and for appends and drops. The cell buffer sees 4 reads per 18 cycles and 2
+writes per 5 cycles, about 62% busy.
+
+VOQ updates
+~~~~~~~~~~~
+
+Stage 1 of every request loads the update register, so ``ing_voq_upd_valid``
+follows a request by two cycles and never comes more than once per cycle.
+``ing_voq_upd_cells`` is the queued cell count less the unsent cells of a head
+packet that has started. ``ing_voq_upd_head_new`` is set for an append to an
+empty VOQ and for a pop or flush step of a head packet's last cell with
+another packet behind it. A pop at cycle t gives its update at t + 2, well
+before a later pop of the same VOQ (no earlier than t + 4) returns data at
+t + 7. The summary flops change in the same cycle as the update register.
+
+Flushes
+~~~~~~~
+
+A flush step is a pop without the cell buffer read. It reads the head's link
+word, puts the head cell on the free list and goes through the pipeline like
+a pop, so the head, count and head packet move exactly as for a pop. The
+flushed cell is counted in ``ING_FLUSH``. Steps only run in cycles with no pop
+and no write-stage cell, and at most every other cycle so that each step sees
+the register files and flags written by the last one. A round-robin arbiter
+picks the VOQ among those that want a flush:
+
+* the destination is at or above ``csr_ep_count``, or
+* ``crd_peer_lost`` is set for the destination and the head packet is a
+  credit packet.
+
+A VOQ whose head is busy is never stepped. The head is busy from the go that
+rsf_crd gives for it (or, for a scheduled packet, from its first pop) until
+the pop of its last cell, and also while a go request for the VOQ is waiting
+for its answer. So a packet that has started always finishes and the flush
+takes the packets behind it. To know about the go, rsf_ing watches
+``spr_go_valid``, ``spr_go_voq``, ``crd_go_done`` and ``crd_go_ok``. A credit
+head that is not busy is never popped, because rsf_spr pops a credit packet
+only after its go. A scheduled head of a removed destination is popped by
+nobody, because rsf_spr pops no VOQ at or above the endpoint count. A lost
+peer's scheduled packets are not flushed and drain through the calendar.
+
+A credit packet whose first beat arrives while its peer is lost is never
+stored. ``rsf_ing_rx`` lets it through without a room check and drops it at
+``tlast`` with the number of cells it had, and the write stage adds that many
+to the flush count. One ``ING_FLUSH`` pulse leaves per cycle from an 8-bit
+count of owed pulses, which is never more than a packet's cells plus a few
+steps.
+
+Link RAM errors
+~~~~~~~~~~~~~~~
+
+Every link word read (pop, flush step, allocation) is decoded straight from
+the RAM output. A single-bit error is corrected and counted. A double-bit
+error sets the ECC2 checker flag in the following cycle, from a flop. A pop
+whose link word or cell has an uncorrectable error still returns the cell,
+marked ``ing_cell_uncorr``, and the cell is counted in ``ING_UNCORR``. Note
+that a bad next pointer is still loaded as the new head, so the rest of that
+queue is lost. A double-bit error on a flush step or an allocation read is
+reported only through the ECC2 flag and its sticky status bit. The flag is
+not in the fault mask of rsf_sm today, so it raises ``irq`` but not
+``fault``.
 
 Safety mechanisms
 -----------------

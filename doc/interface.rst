@@ -639,7 +639,20 @@ only ever holds complete packets.
 For a credit class, ``s_axis_tready`` is held low while the cell buffer cannot
 take the next cell or the VOQ would pass ``VOQ_CAP`` cells. A scheduled packet
 never holds ``tready``: at the cap, or while the endpoint is not locked, it is
-dropped whole at ``tlast``.
+dropped whole at ``tlast``. The class mode is taken with the first beat of a
+packet and stays with the packet, so a packet never mixes modes. The lock is
+taken with the last beat.
+
+A destination whose peer is lost, or which is at or above the active endpoint
+count, has its queued packets flushed. For a lost peer only credit packets are
+flushed, and a credit packet for it whose first beat arrives while the peer is
+lost is dropped at ``tlast`` without holding ``tready``. For a destination
+removed by a smaller ``EP_COUNT``, every queued packet is flushed. A packet
+that has already been started toward the fabric (its credit go is given, or
+its first cell is sent) always finishes, and the flush takes the packets
+behind it. ``ING_FLUSH`` counts the flushed cells, one per cell, whether the
+packet was queued or dropped at ingress. For example, a lost peer with two
+credit packets of 3 and 5 cells queued and one of 2 cells arriving adds 10.
 
 Resequencing and egress
 =======================
@@ -730,8 +743,8 @@ Every drop reason has a 32-bit counter at ``0x0100 + 4 * index``.
    * - 7
      - 0x11C
      - ``ING_FLUSH``
-     - packet
-     - Packet for a lost peer
+     - cell
+     - Cell flushed for a lost peer or a removed destination
    * - 8
      - 0x120
      - ``RX_HDR_CRC``
