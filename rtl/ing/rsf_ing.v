@@ -625,6 +625,7 @@ module rsf_ing (
       .link_len       (link_len),
       .link_bytes     (link_bytes),
       .link_sched     (link_sched),
+      .app_pending    (ent_valid & ent_last),
       .app_valid      (ws_append),
       .app_voq        (ent_voq),
       .app_head       (pkt_head),

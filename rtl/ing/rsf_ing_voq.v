@@ -24,6 +24,7 @@ module rsf_ing_voq (
     link_len,
     link_bytes,
     link_sched,
+    app_pending,
     app_valid,
     app_voq,
     app_head,
@@ -117,6 +118,7 @@ module rsf_ing_voq (
   input wire [RSF_SIZE_W-1:0] link_bytes;
   input wire link_sched;
 
+  input wire app_pending;
   input wire app_valid;
   input wire [RSF_VOQ_W-1:0] app_voq;
   input wire [RSF_CBUF_AW-1:0] app_head;
@@ -156,9 +158,11 @@ module rsf_ing_voq (
   wire s0_valid;
   wire [RSF_VOQ_W-1:0] flush_voq;
 
+  // The table is read every cycle. The address does not wait for the write
+  // stage to decide, because a last cell waiting there keeps flush steps off.
   assign s0_valid = pop_valid | app_valid | flush_go;
   assign s0_kind  = pop_valid ? KindPop : (app_valid ? KindApp : KindFlush);
-  assign s0_voq   = pop_valid ? pop_voq : (app_valid ? app_voq : flush_voq);
+  assign s0_voq   = pop_valid ? pop_voq : (app_pending ? app_voq : flush_voq);
 
   wire [S1W-1:0] s1_q;
   reg [S1W-1:0] s1_d;
@@ -301,7 +305,7 @@ module rsf_ing_voq (
       .ADDR_W(RSF_VOQ_W)
   ) u_table (
       .clk    (clk),
-      .a_en   (s0_valid),
+      .a_en   (1'b1),
       .a_we   (1'b0),
       .a_addr (s0_voq),
       .a_wdata({TabW{1'b0}}),
@@ -527,6 +531,9 @@ module rsf_ing_voq (
   // cycles apart so that each sees the head, count and flags of the last.
   wire [RSF_NUM_VOQ-1:0] flush_req;
   wire flush_any;
+  wire [RSF_VOQ_W-1:0] arb_voq;
+  wire [RSF_VOQ_W:0] cand_q;
+  wire cand_perr;
   wire arb_perr;
   wire cool_q;
   wire cool_perr;
@@ -556,14 +563,29 @@ module rsf_ing_voq (
       .req      (flush_req),
       .advance  (flush_go),
       .grant    (),
-      .grant_idx(flush_voq),
+      .grant_idx(arb_voq),
       .any      (flush_any),
       .err      (arb_perr)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A go asked for in this very cycle holds the step as well
-  assign flush_go = flush_allow & flush_any & !cool_q & !(go_valid & (go_voq == flush_voq));
+  // The arbiter's pick is registered and checked again against the current
+  // flags before the step. A go asked for in this very cycle holds it too.
+  rsf_preg #(
+      .WIDTH(RSF_VOQ_W + 1)
+  ) u_cand (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({arb_voq, flush_any}),
+      .q    (cand_q),
+      .err  (cand_perr)
+  );
+
+  assign flush_voq = cand_q[RSF_VOQ_W:1];
+  assign flush_go = flush_allow & !app_pending & cand_q[0] & flush_req[flush_voq] & !cool_q
+      & !(go_valid & (go_voq == flush_voq));
 
   rsf_preg #(
       .WIDTH(1)
@@ -578,6 +600,6 @@ module rsf_ing_voq (
   );
 
   assign err = s1_perr | (|head_perr) | (|tail_perr) | (|cells_perr) | fwd_perr | upd_perr
-      | go_perr | sum_perr | arb_perr | cool_perr;
+      | go_perr | sum_perr | arb_perr | cool_perr | cand_perr;
 
 endmodule
