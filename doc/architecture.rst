@@ -322,9 +322,12 @@ A flush step is a pop without the cell buffer read. It reads the head's link
 word, puts the head cell on the free list and goes through the pipeline like
 a pop, so the head, count and head packet move exactly as for a pop. The
 flushed cell is counted in ``ING_FLUSH``. Steps only run in cycles with no pop
-and no write-stage cell, and at most every other cycle so that each step sees
-the register files and flags written by the last one. A round-robin arbiter
-picks the VOQ among those that want a flush:
+and no write-stage cell, never while a packet's last cell waits in the write
+stage (the table read address already points at its VOQ), and at most every
+other cycle so that each step sees the register files and flags written by
+the last one. A round-robin arbiter picks the VOQ among those that want a
+flush, and the pick is registered and checked again against the current
+flags in the cycle of the step. A VOQ wants a flush when it is not empty and:
 
 * the destination is at or above ``csr_ep_count``, or
 * ``crd_peer_lost`` is set for the destination and the head packet is a
