@@ -1,24 +1,32 @@
-// Bound checker for rsf_rsm: read slots, frees and contiguous packets
+// Bound checker for rsf_rsm: read slots, frees, output handshake and packet order
 module rsf_rsm_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       rsm_rd_valid,
-    input logic [8:0] rsm_rd_addr,
-    input logic       rob_rd_ready,
-    input logic       rob_rd_valid,
-    input logic       rob_rel_valid,
-    input logic       rsm_rel_ready,
-    input logic       rsm_free_valid,
-    input logic       cell_done,
-    input logic       drop_free,
-    input logic [1:0] slots_used,
-    input logic [1:0] slot_filled_q,
-    input logic       slot_fp,
-    input logic       m_axis_tvalid,
-    input logic       m_axis_tready,
-    input logic       m_axis_tlast,
-    input logic [3:0] m_axis_tid,
-    input logic [1:0] m_axis_tdest
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rsm_rd_valid,
+    input logic [  8:0] rsm_rd_addr,
+    input logic         rob_rd_ready,
+    input logic         rob_rd_valid,
+    input logic         rob_rel_valid,
+    input logic         rsm_rel_ready,
+    input logic         rsm_free_valid,
+    input logic         cell_done,
+    input logic         drop_free,
+    input logic [  1:0] slots_used,
+    input logic [  1:0] slot_filled_q,
+    input logic         slot_fp,
+    input logic         beat_take,
+    input logic         credit_last,
+    input logic [  5:0] head_win,
+    input logic         sched_beat_valid,
+    input logic         sm_kill,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic         m_axis_tlast,
+    input logic [  3:0] m_axis_tid,
+    input logic [  1:0] m_axis_tdest,
+    input logic [  2:0] m_axis_tuser,
+    input logic [ 15:0] m_axis_tkeep,
+    input logic [127:0] m_axis_tdata
 );
 
   logic       in_packet_q;
@@ -53,42 +61,61 @@ module rsf_rsm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) rsm_free_valid == (cell_done || drop_free))
   else $error("rsf_rsm free without a cause");
 
-  // Credit packets are sent whole, with no other stream in between
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready && !sm_kill |=> m_axis_tvalid && $stable(
+      {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tdest, m_axis_tuser}
+  ))
+  else $error("rsf_rsm output beat changed or withdrawn before the host took it");
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_take && sched_beat_valid))
+  else $error("rsf_rsm packet and scheduled beat loaded together");
+
+  // Packet beats of one credit packet come from one window, scheduled beats may cut in
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_packet_q <= 1'b0;
       stream_q    <= '0;
-    end else if (m_axis_tvalid && m_axis_tready) begin
-      in_packet_q <= !m_axis_tlast;
-      stream_q    <= {m_axis_tid, m_axis_tdest};
+    end else if (beat_take) begin
+      in_packet_q <= !credit_last;
+      stream_q    <= head_win;
     end
   end
 
   a_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && in_packet_q |-> {m_axis_tid, m_axis_tdest} == stream_q)
-  else $error("rsf_rsm packet interleaved with another stream");
+      beat_take && in_packet_q |-> head_win == stream_q)
+  else $error("rsf_rsm credit packet interleaved with another window");
 
 endmodule
 
 bind rsf_rsm rsf_rsm_sva u_rsm_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .rsm_rd_valid  (rsm_rd_valid),
-    .rsm_rd_addr   (rsm_rd_addr),
-    .rob_rd_ready  (rob_rd_ready),
-    .rob_rd_valid  (rob_rd_valid),
-    .rob_rel_valid (rob_rel_valid),
-    .rsm_rel_ready (rsm_rel_ready),
-    .rsm_free_valid(rsm_free_valid),
-    .cell_done     (cell_done),
-    .drop_free     (drop_free),
-    .slots_used    (slots_used),
-    .slot_filled_q (slot_filled_q),
-    .slot_fp       (slot_fp),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tid    (m_axis_tid),
-    .m_axis_tdest  (m_axis_tdest)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rsm_rd_valid    (rsm_rd_valid),
+    .rsm_rd_addr     (rsm_rd_addr),
+    .rob_rd_ready    (rob_rd_ready),
+    .rob_rd_valid    (rob_rd_valid),
+    .rob_rel_valid   (rob_rel_valid),
+    .rsm_rel_ready   (rsm_rel_ready),
+    .rsm_free_valid  (rsm_free_valid),
+    .cell_done       (cell_done),
+    .drop_free       (drop_free),
+    .slots_used      (slots_used),
+    .slot_filled_q   (slot_filled_q),
+    .slot_fp         (slot_fp),
+    .beat_take       (beat_take),
+    .credit_last     (credit_last),
+    .head_win        (head_win),
+    .sched_beat_valid(sched_beat_valid),
+    .sm_kill         (sm_kill),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tlast    (m_axis_tlast),
+    .m_axis_tid      (m_axis_tid),
+    .m_axis_tdest    (m_axis_tdest),
+    .m_axis_tuser    (m_axis_tuser),
+    .m_axis_tkeep    (m_axis_tkeep),
+    .m_axis_tdata    (m_axis_tdata)
 );

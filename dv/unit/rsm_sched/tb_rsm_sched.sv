@@ -1,0 +1,580 @@
+// rsf_rsm egress with scheduled cells cutting into packets, host backpressure, gaps and timeouts
+module tb_rsm_sched;
+
+  localparam int BP_BIT = 6;
+  localparam int GAP_BIT = 0;
+  localparam int LEAD = 2;
+  localparam int CELLS = 512;
+
+  typedef enum int {
+    MODE_IDLE,
+    MODE_OPEN,
+    MODE_DISCARD
+  } mode_e;
+
+  typedef enum int {
+    OUT_DISCARD,
+    OUT_DELIVER,
+    OUT_ABORT
+  } outcome_e;
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  keep;
+    logic         last;
+    logic         abort;
+  } beat_t;
+
+  typedef struct {
+    int        stream;
+    bit [11:0] seq;
+    bit        sop;
+    bit        eop;
+    bit [5:0]  size;
+    bit [511:0] data;
+    longint    due;
+    outcome_e  outcome;
+    mode_e     mode_before;
+  } sched_t;
+
+  typedef struct {
+    int       win;
+    int       addr;
+    bit       sop;
+    bit       eop;
+    bit [5:0] size;
+    bit [2:0] epoch;
+  } desc_t;
+
+  logic         clk = 1'b0;
+  logic         rst_n;
+  logic         csr_enable;
+  logic [ 15:0] csr_sched_timeout;
+  logic [ 47:0] cal_time;
+  logic         rob_rel_valid;
+  logic [  5:0] rob_rel_win;
+  logic [  8:0] rob_rel_addr;
+  logic         rob_rel_sop;
+  logic         rob_rel_eop;
+  logic [  5:0] rob_rel_size;
+  logic         rob_rel_null;
+  logic         rob_rel_flush;
+  logic [  2:0] rob_rel_epoch;
+  logic         rsm_rel_ready;
+  logic         rob_sched_valid;
+  logic [  3:0] rob_sched_src;
+  logic [  1:0] rob_sched_class;
+  logic [ 11:0] rob_sched_seq;
+  logic         rob_sched_sop;
+  logic         rob_sched_eop;
+  logic [  5:0] rob_sched_size;
+  logic         rob_sched_uncorr;
+  logic [511:0] rob_sched_data;
+  logic         rsm_rd_valid;
+  logic [  8:0] rsm_rd_addr;
+  logic         rob_rd_ready;
+  logic         rob_rd_valid;
+  logic [511:0] rob_rd_data;
+  logic         rob_rd_uncorr;
+  logic         rsm_free_valid;
+  logic [  8:0] rsm_free_addr;
+  logic [  5:0] rsm_free_win;
+  logic [  2:0] rsm_free_epoch;
+  logic [127:0] m_axis_tdata;
+  logic [ 15:0] m_axis_tkeep;
+  logic         m_axis_tlast;
+  logic [  3:0] m_axis_tid;
+  logic [  1:0] m_axis_tdest;
+  logic [  2:0] m_axis_tuser;
+  logic         m_axis_tvalid;
+  logic         m_axis_tready;
+  logic [  6:0] rsm_drop_evt;
+  logic         rsm_pkt_out_evt;
+  logic [  6:0] rsm_chk;
+  logic         sm_kill;
+  logic         sm_latent;
+  logic         sm_tv_req;
+
+  always #5 clk = ~clk;
+
+  rsf_rsm dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_enable       (csr_enable),
+      .csr_sched_timeout(csr_sched_timeout),
+      .cal_time         (cal_time),
+      .rob_rel_valid    (rob_rel_valid),
+      .rob_rel_win      (rob_rel_win),
+      .rob_rel_addr     (rob_rel_addr),
+      .rob_rel_sop      (rob_rel_sop),
+      .rob_rel_eop      (rob_rel_eop),
+      .rob_rel_size     (rob_rel_size),
+      .rob_rel_null     (rob_rel_null),
+      .rob_rel_flush    (rob_rel_flush),
+      .rob_rel_epoch    (rob_rel_epoch),
+      .rsm_rel_ready    (rsm_rel_ready),
+      .rob_sched_valid  (rob_sched_valid),
+      .rob_sched_src    (rob_sched_src),
+      .rob_sched_class  (rob_sched_class),
+      .rob_sched_seq    (rob_sched_seq),
+      .rob_sched_sop    (rob_sched_sop),
+      .rob_sched_eop    (rob_sched_eop),
+      .rob_sched_size   (rob_sched_size),
+      .rob_sched_uncorr (rob_sched_uncorr),
+      .rob_sched_data   (rob_sched_data),
+      .rsm_rd_valid     (rsm_rd_valid),
+      .rsm_rd_addr      (rsm_rd_addr),
+      .rob_rd_ready     (rob_rd_ready),
+      .rob_rd_valid     (rob_rd_valid),
+      .rob_rd_data      (rob_rd_data),
+      .rob_rd_uncorr    (rob_rd_uncorr),
+      .rsm_free_valid   (rsm_free_valid),
+      .rsm_free_addr    (rsm_free_addr),
+      .rsm_free_win     (rsm_free_win),
+      .rsm_free_epoch   (rsm_free_epoch),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tkeep     (m_axis_tkeep),
+      .m_axis_tlast     (m_axis_tlast),
+      .m_axis_tid       (m_axis_tid),
+      .m_axis_tdest     (m_axis_tdest),
+      .m_axis_tuser     (m_axis_tuser),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .rsm_drop_evt     (rsm_drop_evt),
+      .rsm_pkt_out_evt  (rsm_pkt_out_evt),
+      .rsm_chk          (rsm_chk),
+      .sm_kill          (sm_kill),
+      .sm_latent        (sm_latent),
+      .sm_tv_req        (sm_tv_req)
+  );
+
+  int           errors = 0;
+  longint       cycle = 0;
+
+  // resequencing memory and credit traffic
+  bit   [511:0] memory[CELLS];
+  bit           in_use[CELLS];
+  int           owner_win[CELLS];
+  bit   [2:0]   owner_epoch[CELLS];
+  int           free_addr[$];
+  desc_t        desc_queue[$];
+  beat_t        expect_beats[64][$];
+  int           credit_packets = 0;
+  int           credit_beats = 0;
+  bit           read_pending = 0;
+  bit   [8:0]   read_addr;
+  bit   [2:0]   window_epoch[64];
+  int           ready_percent = 100;
+
+  // scheduled traffic
+  sched_t       pending[$];
+  mode_e        stream_mode[64];
+  bit           stream_owed[64];
+  bit           stream_known[64];
+  bit   [11:0]  stream_expect[64];
+  longint       stream_open_at[64];
+  bit   [11:0]  send_seq[64];
+  int           send_left[64];
+  bit           sending = 0;
+  int           gap_percent = 0;
+  int           sched_delivered = 0;
+  int           sched_bp_expected = 0;
+  int           sched_aborts = 0;
+  int           timeouts_seen = 0;
+  int           active_stream = -1;
+  longint       first_at = -1;
+  int           first_stream;
+  beat_t        first_beat;
+  int           active_left = 0;
+  bit           held_now = 0;
+  bit           rel_taken = 0;
+  bit           was_valid = 0;
+  bit           was_taken = 0;
+
+  task automatic fail(string what);
+    $display("%%Error: %s at cycle %0d", what, cycle);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic beat_t make_beat(bit [511:0] data, int index, bit eop, bit [5:0] size,
+                                      int last_index);
+    beat_t beat;
+    int bytes = (eop && size != 0) ? size : 64;
+    int left = bytes - 16 * index;
+    beat.data = data[index*128+:128];
+    beat.last = eop && index == last_index;
+    beat.keep = (beat.last && left < 16) ? 16'((1 << left) - 1) : 16'hFFFF;
+    beat.abort = 0;
+    return beat;
+  endfunction
+
+  function automatic int last_beat_of(bit eop, bit [5:0] size);
+    int bytes = (eop && size != 0) ? size : 64;
+    return (bytes - 1) / 16;
+  endfunction
+
+  function automatic beat_t null_beat();
+    beat_t beat;
+    beat.data = '0;
+    beat.keep = '0;
+    beat.last = 1;
+    beat.abort = 1;
+    return beat;
+  endfunction
+
+  function automatic bit [511:0] random_cell();
+    bit [511:0] data;
+    for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom;
+    return data;
+  endfunction
+
+  // credit packets on windows of sources 0 to 7
+  task automatic queue_packet();
+    int win = $urandom_range(31);
+    int cells = $urandom_range(1, 5);
+    bit [5:0] last_size = 6'($urandom_range(1, 64));
+    if (free_addr.size() < cells) return;
+    for (int index = 0; index < cells; index++) begin
+      desc_t desc;
+      int pick = $urandom_range(free_addr.size() - 1);
+      int addr = free_addr[pick];
+      bit eop = index == cells - 1;
+      free_addr.delete(pick);
+      memory[addr] = random_cell();
+      in_use[addr] = 1;
+      owner_win[addr] = win;
+      owner_epoch[addr] = window_epoch[win];
+      desc.win = win;
+      desc.addr = addr;
+      desc.sop = index == 0;
+      desc.eop = eop;
+      desc.size = desc.sop && !eop ? 6'(cells) : (eop ? last_size : 6'd0);
+      desc.epoch = window_epoch[win];
+      desc_queue.push_back(desc);
+      for (int beat = 0; beat <= last_beat_of(eop, last_size); beat++)
+        expect_beats[win].push_back(make_beat(memory[addr], beat, eop, last_size,
+                                              last_beat_of(eop, last_size)));
+    end
+  endtask
+
+  task automatic drive_descriptor();
+    if (rel_taken) void'(desc_queue.pop_front());
+    if (desc_queue.size() < 8) queue_packet();
+    rob_rel_valid = desc_queue.size() > 0;
+    if (rob_rel_valid) begin
+      rob_rel_win = 6'(desc_queue[0].win);
+      rob_rel_addr = 9'(desc_queue[0].addr);
+      rob_rel_sop = desc_queue[0].sop;
+      rob_rel_eop = desc_queue[0].eop;
+      rob_rel_size = desc_queue[0].size;
+      rob_rel_epoch = desc_queue[0].epoch;
+    end
+  endtask
+
+  // memory read port, one cycle of latency
+  task automatic drive_memory();
+    rob_rd_valid = read_pending;
+    if (read_pending) rob_rd_data = memory[read_addr];
+    rob_rd_ready = $urandom_range(99) < 80;
+  endtask
+
+  task automatic check_free();
+    if (!rsm_free_valid) return;
+    if (!in_use[rsm_free_addr]) begin
+      fail($sformatf("free of address %0d that is not in use", rsm_free_addr));
+      return;
+    end
+    if (rsm_free_win != owner_win[rsm_free_addr] || rsm_free_epoch != owner_epoch[rsm_free_addr])
+      fail($sformatf("free of %0d as window %0d epoch %0d, expected %0d epoch %0d", rsm_free_addr,
+                     rsm_free_win, rsm_free_epoch, owner_win[rsm_free_addr],
+                     owner_epoch[rsm_free_addr]));
+    in_use[rsm_free_addr] = 0;
+    free_addr.push_back(rsm_free_addr);
+  endtask
+
+  // scheduled cells on the four plane grids, sources 8 to 15
+  task automatic plan_sched();
+    int stream;
+    sched_t item;
+    if (!sending || (cycle % 18) % 4 != 0 || (cycle % 18) > 12 || $urandom_range(99) >= 70) return;
+    stream = 32 + $urandom_range(31);
+    if (send_left[stream] == 0) send_left[stream] = $urandom_range(1, 4);
+    item.stream = stream;
+    item.seq = send_seq[stream];
+    item.sop = next_is_sop[stream];
+    item.eop = send_left[stream] == 1;
+    item.size = item.eop ? 6'($urandom_range(0, 63)) : 6'd0;
+    item.data = random_cell();
+    item.due = cycle + LEAD + 2;
+    next_is_sop[stream] = item.eop;
+    send_seq[stream]++;
+    send_left[stream]--;
+    // a cell lost in the fabric leaves a gap in the stream
+    if ($urandom_range(99) >= gap_percent) pending.push_back(item);
+  endtask
+
+  bit next_is_sop[64];
+
+  task automatic present_sched();
+    rob_sched_valid = 0;
+    if (pending.size() == 0 || pending[0].due != cycle + LEAD) return;
+    rob_sched_valid = 1;
+    rob_sched_src = 4'(pending[0].stream >> 2);
+    rob_sched_class = 2'(pending[0].stream & 3);
+    rob_sched_seq = pending[0].seq;
+    rob_sched_sop = pending[0].sop;
+    rob_sched_eop = pending[0].eop;
+    rob_sched_size = pending[0].size;
+    rob_sched_uncorr = 0;
+    rob_sched_data = pending[0].data;
+  endtask
+
+  // expected handling of a cell, decided with the stream state before it
+  task automatic decide(ref sched_t item);
+    int stream = item.stream;
+    bit gap = stream_known[stream] && item.seq != stream_expect[stream];
+    mode_e mode = stream_mode[stream];
+    item.mode_before = mode;
+    if (stream_owed[stream]) item.outcome = OUT_ABORT;
+    else if (mode == MODE_OPEN && (gap || item.sop)) item.outcome = OUT_ABORT;
+    else if (mode == MODE_OPEN || item.sop) item.outcome = OUT_DELIVER;
+    else item.outcome = OUT_DISCARD;
+    stream_known[stream] = 1;
+    stream_expect[stream] = item.seq + 1;
+  endtask
+
+  // at T - 1, the first beat can go out only if the host holds nothing and
+  // the previous scheduled cell has shown its last beat
+  task automatic settle(ref sched_t item);
+    int stream = item.stream;
+    bit can_go = !held_now && active_left == 0;
+    bit wants = item.outcome != OUT_DISCARD;
+    bit owed_before = stream_owed[stream];
+    if (rsm_drop_evt[BP_BIT] !== (wants && !can_go))
+      fail($sformatf("stream %0d seq %0d: backpressure drop %b, expected %b", stream, item.seq,
+                     rsm_drop_evt[BP_BIT], wants && !can_go));
+    if (wants && !can_go) begin
+      sched_bp_expected++;
+      if (item.outcome == OUT_ABORT || item.mode_before == MODE_OPEN) begin
+        if (!owed_before) expect_beats[stream].push_back(null_beat());
+        stream_owed[stream] = 1;
+      end
+      stream_mode[stream] = item.eop ? MODE_IDLE : MODE_DISCARD;
+      return;
+    end
+    case (item.outcome)
+      OUT_DELIVER: begin
+        int last = last_beat_of(item.eop, item.size);
+        for (int beat = 0; beat <= last; beat++)
+          expect_beats[stream].push_back(make_beat(item.data, beat, item.eop, item.size, last));
+        if (item.mode_before != MODE_OPEN) stream_open_at[stream] = cycle - 1;
+        stream_mode[stream] = item.eop ? MODE_IDLE : MODE_OPEN;
+        active_stream = stream;
+        active_left = last + 1;
+        first_at = cycle + 1;
+        first_stream = stream;
+        first_beat = make_beat(item.data, 0, item.eop, item.size, last);
+        sched_delivered++;
+      end
+      OUT_ABORT: begin
+        if (!owed_before) expect_beats[stream].push_back(null_beat());
+        stream_mode[stream] = item.eop ? MODE_IDLE : MODE_DISCARD;
+        first_at = cycle + 1;
+        first_stream = stream;
+        first_beat = null_beat();
+        sched_aborts++;
+      end
+      default: stream_mode[stream] = item.eop ? MODE_IDLE : MODE_DISCARD;
+    endcase
+  endtask
+
+  // a beat first shown this cycle, for owed aborts, timeouts and the active cell
+  task automatic watch_output();
+    int stream = {m_axis_tid, m_axis_tdest};
+    bit fresh = m_axis_tvalid && (!was_valid || was_taken);
+    if (cycle == first_at && !(fresh && stream == first_stream && m_axis_tdata === first_beat.data
+                               && m_axis_tuser[2] === first_beat.abort))
+      fail($sformatf("first beat of a stream %0d cell missing at its cycle", first_stream));
+    if (!fresh) return;
+    if (m_axis_tuser[1:0] != m_axis_tdest) fail("tuser class differs from tdest");
+    if (stream == active_stream && active_left > 0) active_left--;
+    if (stream < 32 || !m_axis_tuser[2]) return;
+    if (stream_owed[stream]) begin
+      stream_owed[stream] = 0;
+    end else if (expect_beats[stream].size() > 0 && expect_beats[stream][0].abort) begin
+    end else if (stream_mode[stream] == MODE_OPEN &&
+                 cycle - stream_open_at[stream] > csr_sched_timeout) begin
+      // a scan closes a stream open too long
+      stream_mode[stream] = MODE_DISCARD;
+      expect_beats[stream].push_back(null_beat());
+      timeouts_seen++;
+    end else begin
+      fail($sformatf("abort on stream %0d that owes none", stream));
+    end
+  endtask
+
+  // every accepted beat against its stream
+  task automatic check_output();
+    int stream = {m_axis_tid, m_axis_tdest};
+    beat_t want;
+    if (!(m_axis_tvalid && m_axis_tready)) return;
+    if (expect_beats[stream].size() == 0) begin
+      fail($sformatf("unexpected beat on stream %0d abort %b", stream, m_axis_tuser[2]));
+      return;
+    end
+    want = expect_beats[stream].pop_front();
+    if (m_axis_tdata !== want.data || m_axis_tkeep !== want.keep || m_axis_tlast !== want.last
+        || m_axis_tuser[2] !== want.abort)
+      fail($sformatf("stream %0d beat data %h keep %h last %b abort %b, expected %h %h %b %b",
+                     stream, m_axis_tdata[31:0], m_axis_tkeep, m_axis_tlast, m_axis_tuser[2],
+                     want.data[31:0], want.keep, want.last, want.abort));
+    if (stream < 32) begin
+      credit_beats++;
+      if (want.last) credit_packets++;
+    end
+  endtask
+
+  sched_t staged[$];
+
+  task automatic one_cycle();
+    @(negedge clk);
+    cycle++;
+    cal_time = cal_time + 1;
+    sm_tv_req = (cycle % 1009 == 0);
+
+    // inputs of this cycle
+    m_axis_tready = $urandom_range(99) < ready_percent;
+    drive_descriptor();
+    drive_memory();
+    plan_sched();
+    present_sched();
+    #1;
+
+    // outputs of this cycle
+    held_now = m_axis_tvalid && !m_axis_tready;
+    watch_output();
+    check_output();
+    check_free();
+    if (rsm_chk !== 7'b0) fail($sformatf("checker flags %b", rsm_chk));
+
+    // a cell staged last cycle settles now, at T - 1
+    if (staged.size() > 0) begin
+      sched_t item = staged.pop_front();
+      settle(item);
+    end else if (rsm_drop_evt[BP_BIT]) begin
+      fail("backpressure drop without a cell");
+    end
+    if (rob_sched_valid) begin
+      sched_t item = pending.pop_front();
+      decide(item);
+      staged.push_back(item);
+    end
+
+    // handshakes of this cycle
+    rel_taken = rob_rel_valid && rsm_rel_ready;
+    read_pending = rsm_rd_valid && rob_rd_ready;
+    read_addr = rsm_rd_addr;
+    was_valid = m_axis_tvalid;
+    was_taken = m_axis_tvalid && m_axis_tready;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) one_cycle();
+  endtask
+
+  task automatic drain();
+    sending = 0;
+    ready_percent = 100;
+    run(3000);
+    for (int stream = 0; stream < 64; stream++) begin
+      if (expect_beats[stream].size() != 0 && stream >= 32)
+        fail($sformatf("stream %0d still expects %0d beats", stream, expect_beats[stream].size()));
+    end
+  endtask
+
+  initial begin
+    rst_n = 0;
+    csr_enable = 1;
+    csr_sched_timeout = 16'hFFFF;
+    cal_time = 48'h0000_1234_0000;
+    rob_rel_valid = 0;
+    rob_rel_win = '0;
+    rob_rel_addr = '0;
+    rob_rel_sop = 0;
+    rob_rel_eop = 0;
+    rob_rel_size = '0;
+    rob_rel_null = 0;
+    rob_rel_flush = 0;
+    rob_rel_epoch = '0;
+    rob_sched_valid = 0;
+    rob_sched_src = '0;
+    rob_sched_class = '0;
+    rob_sched_seq = '0;
+    rob_sched_sop = 0;
+    rob_sched_eop = 0;
+    rob_sched_size = '0;
+    rob_sched_uncorr = 0;
+    rob_sched_data = '0;
+    rob_rd_ready = 1;
+    rob_rd_valid = 0;
+    rob_rd_data = '0;
+    rob_rd_uncorr = 0;
+    m_axis_tready = 1;
+    sm_kill = 0;
+    sm_latent = 0;
+    sm_tv_req = 0;
+    for (int addr = 0; addr < CELLS; addr++) free_addr.push_back(addr);
+    for (int stream = 0; stream < 64; stream++) begin
+      next_is_sop[stream] = 1;
+      window_epoch[stream] = 3'(stream);
+    end
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+
+    // host always ready, scheduled cells cut into packets
+    sending = 1;
+    run(20000);
+    $display("ready host        cycle %6d sched %0d aborts %0d bp %0d credit packets %0d",
+             cycle, sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+    if (sched_bp_expected != 0) fail("backpressure drop with the host always ready");
+
+    // host backpressure
+    ready_percent = 80;
+    run(20000);
+    $display("backpressure      cycle %6d sched %0d aborts %0d bp %0d credit packets %0d",
+             cycle, sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+    if (sched_bp_expected == 0) fail("no backpressure drop");
+
+    // sequence gaps
+    ready_percent = 100;
+    gap_percent = 10;
+    run(20000);
+    $display("gaps              cycle %6d sched %0d aborts %0d bp %0d credit packets %0d",
+             cycle, sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+    if (sched_aborts == 0) fail("no abort after a gap");
+    gap_percent = 0;
+
+    // a stream left open times out
+    csr_sched_timeout = 16'd500;
+    sending = 0;
+    run(2000);
+    if (timeouts_seen == 0) fail("no timeout close");
+    $display("timeout           cycle %6d timeouts %0d", cycle, timeouts_seen);
+    csr_sched_timeout = 16'hFFFF;
+
+    drain();
+    if (sched_delivered < 2000) fail($sformatf("only %0d scheduled cells delivered", sched_delivered));
+    if (credit_packets < 1000) fail($sformatf("only %0d credit packets", credit_packets));
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * 200000);
+    $fatal(1, "watchdog timeout");
+  end
+
+endmodule
