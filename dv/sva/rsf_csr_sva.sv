@@ -33,7 +33,7 @@ module rsf_csr_sva (
   localparam logic [15:0] CalEnd = 16'h8000;
 
   wire setup = psel && !penable;
-  wire cal_access = paddr >= CalBase && paddr < CalEnd && (!pwrite || pstrb[0]);
+  wire cal_access = paddr >= CalBase && paddr < CalEnd && (!pwrite || pstrb == 4'hF);
 
   // Zero wait states outside the calendar window
   a_zero_wait :
@@ -43,6 +43,11 @@ module rsf_csr_sva (
   a_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
   else $error("rsf_csr pready outside an access phase");
+
+  a_partial_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && pwrite && pstrb != 4'hF |=> pready && pslverr)
+  else $error("rsf_csr write with partial strobes not refused");
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)

@@ -221,9 +221,9 @@ module rsf_csr (
   wire [TrafficIndexW-1:0] traffic_index;
   reg read_hit;
   reg [DataW-1:0] read_value;
-  wire [DataW-1:0] strobe_mask;
+  wire in_shadow;
+  wire write_refused;
   wire [DataW-1:0] write_data;
-  wire [DataW-1:0] write_bits;
 
   // register values
   wire enable_q;
@@ -287,7 +287,7 @@ module rsf_csr (
   // two wait states.
   assign late_setup = psel & penable & ~ready_q & ~cal_pend_q;
   assign request = setup | late_setup;
-  assign write_access = access & pwrite;
+  assign write_access = access & pwrite & ~slverr_q;
 
   // address windows
   assign aligned = (paddr[1:0] == 2'b00);
@@ -300,8 +300,13 @@ module rsf_csr (
   assign drop_index = drop_offset[2+:DropIndexW];
   assign traffic_index = traffic_offset[2+:TrafficIndexW];
 
-  // A calendar write with byte 0 disabled has no effect and completes at once.
-  assign cal_op = in_cal & (~pwrite | pstrb[0]);
+  // A write without all four strobes, or to a shadow while a commit is
+  // pending, is refused with pslverr. The decision is kept from the setup
+  // phase, so a boundary between the phases cannot change it.
+  assign in_shadow = (paddr == RSF_REG_PLANE_MASK) | (paddr == RSF_REG_EP_COUNT) |
+                     (paddr == RSF_REG_CLASS_MODE) | (paddr == RSF_REG_DELAY);
+  assign write_refused = pwrite & (~(&pstrb) | (in_shadow & commit_pend_q));
+  assign cal_op = in_cal & ~write_refused;
 
   // read mux
   always @* begin
@@ -366,12 +371,7 @@ module rsf_csr (
     endcase
   end
 
-  // byte-lane merge
-  // paddr is still stable in the access phase, and the read mux gives the old
-  // value of the lanes that pstrb leaves alone.
-  assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
-  assign write_bits = pwdata & strobe_mask;
-  assign write_data = (read_value & ~strobe_mask) | write_bits;
+  assign write_data = pwdata;
 
   assign we_ctrl = write_access & (paddr == RSF_REG_CTRL);
   assign we_ep_id = write_access & (paddr == RSF_REG_EP_ID);
@@ -407,7 +407,7 @@ module rsf_csr (
     prdata_d = prdata_q;
     if (request) begin
       ready_d = ~cal_op;
-      slverr_d = ~read_hit;
+      slverr_d = ~read_hit | write_refused;
       cal_pend_d = cal_op;
       prdata_d = (pwrite | in_cal) ? {DataW{1'b0}} : read_value;
     end else if (access) begin
@@ -506,7 +506,7 @@ module rsf_csr (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ((we_commit & write_bits[0]) | (commit_pend_q & ~cal_sf_start)),
+      .d    ((we_commit & write_data[0]) | (commit_pend_q & ~cal_sf_start)),
       .q    (commit_pend_q),
       .err  (reg_err[4])
   );
@@ -813,7 +813,7 @@ module rsf_csr (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ((we_tb_ctrl & write_bits[RSF_TB_CTRL_ARM]) | (tb_arm_q & ~cal_tb_loaded)),
+      .d    ((we_tb_ctrl & write_data[RSF_TB_CTRL_ARM]) | (tb_arm_q & ~cal_tb_loaded)),
       .q    (tb_arm_q),
       .err  (reg_err[27])
   );
@@ -842,7 +842,7 @@ module rsf_csr (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ((we_cal_ctrl & write_bits[RSF_CAL_CTRL_ARM]) | (cal_arm_q & ~cal_swapped)),
+      .d    ((we_cal_ctrl & write_data[RSF_CAL_CTRL_ARM]) | (cal_arm_q & ~cal_swapped)),
       .q    (cal_arm_q),
       .err  (reg_err[29])
   );
@@ -863,7 +863,7 @@ module rsf_csr (
       .cal_swapped         (cal_swapped),
       .crd_peer_restart_evt(crd_peer_restart_evt),
       .sm_fault            (sm_fault),
-      .status_clear        ({RSF_INT_W{we_int_status}} & write_bits[RSF_INT_W-1:0]),
+      .status_clear        ({RSF_INT_W{we_int_status}} & write_data[RSF_INT_W-1:0]),
       .enable_we           (we_int_enable),
       .enable_d            (write_data[RSF_INT_W-1:0]),
       .int_status          (int_status_q),
