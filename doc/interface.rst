@@ -549,18 +549,30 @@ the same cycle, and cells whose release time was stepped over are dropped as
 late. A superframe without a pulse raises ``PULSE_MISSING`` and the counters
 run on.
 
+The first cycle of every superframe (slot 0, phase 0, also after a
+realignment or a load) is its boundary, and ``cal_time[23:0]`` in that cycle
+is the boundary time. A stamp belongs to the superframe that starts at the
+last boundary when ``(stamp - boundary time) mod 2^24`` is below 2^23, and to
+the one before otherwise. The destination keeps only the D of the current
+and of the previous superframe, which is enough because an older stamp is
+late anyway.
+
 Scheduled release
 -----------------
 
 The first beat of a scheduled cell is presented on ``m_axis`` in exactly the
-cycle where ``cal_time[23:0]`` equals ``(stamp + D) mod 2^24``, with D the
+cycle T where ``cal_time[23:0]`` equals ``(stamp + D) mod 2^24``, with D the
 destination's active delay in the superframe that contains the stamp. Every
-endpoint must be given the same D at the same boundary. The four beats of the
-cell take that cycle and the next three. If the host holds ``m_axis_tready``
-low in the cycle before, so that the first beat cannot be presented on time,
-the cell is dropped (``RSM_SCHED_BP``) and later cells keep their cycles.
+endpoint must be given the same D at the same boundary. The beats of the cell
+take cycle T and, while the host keeps ``m_axis_tready`` high, the next three
+cycles. An EOP cell with fewer than 64 valid bytes has fewer beats. For
+example, with D = 1,024 a cell stamped 0x00F000 on plane 2 has its first beat
+on ``m_axis`` in the cycle where ``cal_time[23:0]`` is 0x00F400, whatever the
+plane latency was.
 
-A scheduled cell arriving at the destination is dropped and counted if:
+A scheduled cell arriving at the destination gets its release time and is
+checked in the order of this table. The first condition that holds decides,
+and the cell is dropped and counted.
 
 .. list-table::
    :header-rows: 1
@@ -568,18 +580,49 @@ A scheduled cell arriving at the destination is dropped and counted if:
 
    * - Condition at arrival
      - Counter
-   * - Endpoint not locked
+   * - Endpoint not locked, or ``CTRL.ENABLE`` clear
      - ``SCHED_UNLOCKED``
-   * - Release time already passed
+   * - Release time already passed (T at or before the arrival cycle)
      - ``SCHED_LATE``
    * - Release time less than 8 cycles ahead
      - ``SCHED_CLOSE``
    * - Release time more than D + 64 cycles ahead
      - ``SCHED_FAR``
-   * - Scheduled partition full
-     - ``SCHED_PART_FULL``
-   * - Release time not after that of the plane's last queued cell
+   * - Release time not after that of the last admitted cell of the same
+       plane that has not left yet
      - ``SCHED_ORDER``
+   * - Scheduled partition full (``SCHED_PART`` cells held)
+     - ``SCHED_PART_FULL``
+
+An admitted cell joins the release queue of its plane. A plane delivers its
+cells in stamp order, so each queue is in release order and only its head is
+watched. The head is released by two compares that must agree: the timebase
+plus the pipeline lead equal to the release time, and a countdown loaded when
+the cell becomes head and reloaded at every superframe boundary. If they
+disagree the cell is dropped (``SCHED_MISMATCH``) and the release compare
+checker raises ``fault``. A cell leaves the scheduled partition when its head
+decision is taken, 5 cycles before T.
+
+A cell is never released late. It is dropped as ``SCHED_LATE`` when its
+release time is found passed at the head, which happens in these cases:
+
+* A realignment stepped the timebase over it. The queue then drops one
+  stepped cell every 2 cycles, so after a forward step of S cycles the cells
+  due within about S / 9 + 12 cycles of the new time can be dropped as well.
+* Two heads of different planes are due in the same cycle. The lower plane is
+  released and the other is dropped.
+* A cell reached the head less than 5 cycles before T, for example because the
+  cell ahead of it on the same plane is due 1 cycle earlier.
+
+A step of the timebase within 5 cycles before T cannot be honoured, and such
+a cell leaves at T as counted in the old timebase.
+
+Release times of one destination must be at least 4 cycles apart, which the
+plane offsets give in normal operation. After a change of D the cells stamped
+with the old and the new D overlap for up to D cycles. A change by a multiple
+of 18 cycles keeps every release time on the grid of its plane. Any other
+change can bring cells of two planes closer than 4 cycles during the overlap,
+and the later one is then lost (``RSM_SCHED_BP`` or ``SCHED_LATE``).
 
 Admissible load
 ---------------
@@ -671,12 +714,50 @@ cell, it runs past 32 cells, any of its cells has an uncorrectable error, or
 its window is resynced. ``freed`` advances only when a cell has been
 delivered or dropped.
 
-Scheduled cells are cut in between packet beats at their exact cycles. A
-scheduled stream that loses a cell (found from its scheduled sequence) closes
-its open packet with a null beat carrying ``tlast`` and abort in the output
-cycles of the first cell after the gap, and discards the rest of that packet.
-A scheduled packet open longer than ``SCHED_TIMEOUT`` cycles is closed the
-same way in a free cycle.
+Every beat on ``m_axis`` leaves an output register. A scheduled beat takes
+the register ahead of a packet beat, so scheduled cells cut in between the
+beats of a packet at their exact cycles. Each (source, class) is its own
+stream on ``m_axis_tid`` and ``m_axis_tdest``, and a packet beat never belongs
+to the scheduled stream it is cut by.
+
+The first beat of a scheduled cell goes into the register at the end of cycle
+T - 1. If the host holds a beat in that cycle (``m_axis_tvalid`` high and
+``m_axis_tready`` low), or an earlier scheduled cell still has a beat to load,
+the cell is dropped and counted (``RSM_SCHED_BP``), and later cells keep their
+cycles. For example, a host that holds ``m_axis_tready`` low for one cycle
+just before T loses exactly the cell due at T. Once the first beat is in the
+register, the rest of the cell follows as the host accepts it.
+
+Each scheduled stream keeps its expected sequence number, an open packet flag
+and the time the packet opened. A cell is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cell
+     - Output in its cycles
+   * - Next in sequence, inside the open packet
+     - Its beats
+   * - SOP with no packet open
+     - Its beats, and the packet opens
+   * - After a gap, or a SOP, while a packet is open
+     - A null beat, and the cell and the rest of its packet are discarded
+       (``RSM_GAP`` or ``RSM_LENGTH``)
+   * - Not a SOP with no packet open
+     - Nothing, the rest of its packet is discarded (``RSM_NO_SOP``)
+   * - Uncorrectable memory error
+     - A null beat if a packet is open, otherwise nothing (``RSM_UNCORR``)
+
+A null beat has ``tlast``, abort (``m_axis_tuser[2]``), ``tkeep`` zero and
+``tdata`` zero. When a cell of an open packet is dropped as ``RSM_SCHED_BP``,
+the rest of the packet is discarded and the stream owes a null beat. A scan
+that visits one stream per free cycle sends it in a cycle with no scheduled
+cell. If a cell of that stream comes first, the null beat takes that cell's
+cycles and the cell is discarded too. The same scan closes a packet that has
+been open longer than ``SCHED_TIMEOUT`` cycles with a null beat and counts it
+as ``RSM_GAP``. A scheduled and a credit drop of the same reason in one cycle
+count once.
 
 Drop counters
 =============
@@ -1100,7 +1181,8 @@ zero.
      - ``PKTS_OUT``
      - RW
      - 0
-     - Packets delivered on ``m_axis``
+     - Packets delivered on ``m_axis``. A scheduled packet counts when the
+       first beat of its EOP cell goes out.
    * - 0x4000 + 4 * (1024p + s)
      - ``CAL[p][s]``
      - RW
@@ -1208,6 +1290,14 @@ Requests that meet
      - Both apply
    * - Realignment and a release countdown reaching zero
      - The countdown is reloaded from the new timebase first
+   * - Two release queue heads due in one cycle
+     - The lower plane is released, the other is dropped as ``SCHED_LATE``
+   * - Scheduled first beat and a packet beat for the output register
+     - The scheduled beat goes first, the packet beat waits
+   * - Scheduled first beat and a held output beat
+     - The scheduled cell is dropped (``RSM_SCHED_BP``)
+   * - Owed null beat and a cell of the same scheduled stream
+     - The null beat takes the cell's cycles and the cell is discarded
    * - Fault kill and a cell on the wire
      - ``pl_tx_valid`` drops at once and the cell is cut short
 
@@ -1227,6 +1317,14 @@ Changes from the architecture
 * The ``GAP_TIMEOUT`` reset value is 10,240 cycles instead of 512. At 512
   cycles cells that were queued in the planes under full load were skipped
   and then dropped on arrival (`Resequencing and egress`_ gives the bound).
+* The scheduled release queues are linked lists in a link RAM of their own
+  (512 words of next address, release time and parity), not in the cell
+  metadata, so the metadata port stays free for arrivals and credit releases.
+* Release countdowns are reloaded at every superframe boundary and not only
+  at a realignment, because an armed load also steps the timebase on the
+  grid.
+* A scheduled cell dropped from an open packet for host backpressure leaves
+  the stream owing a null beat, which is sent in a free cycle.
 * Idle credit reclaim, peer loss, receive masks with rotating control cells,
   busy-plane keepalives with a free calendar slot in every 8, the one-cycle
   pulse tolerance with countdown reload, and the mode change hold are new.

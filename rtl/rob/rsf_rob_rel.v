@@ -383,7 +383,9 @@ module rsf_rob_rel (
       assign last_live[plane] = held_q != {QueueCntW{1'b0}};
 
       // A cell that finds its list empty, counting a pop in the same cycle,
-      // becomes head at once. Otherwise it is linked behind the tail.
+      // becomes head at once. Otherwise it is linked behind the tail. rob
+      // must enqueue within 2 cycles of arr_ok, or a cell admitted 8 cycles
+      // ahead reaches the head too late and is dropped as late.
       assign direct_load = enq_here &
           ((queued_q == {QueueCntW{1'b0}}) | (pop[plane] & (queued_q == 1)));
       assign direct_bus[plane] = direct_load;
