@@ -26,9 +26,9 @@ module tb_rob_rel;
   } expect_e;
 
   typedef struct {
-    int          addr;
-    bit [23:0]   rel;
-    expect_e     outcome;
+    int        addr;
+    bit [23:0] rel;
+    expect_e   outcome;
   } cell_t;
 
   typedef struct {
@@ -115,45 +115,45 @@ module tb_rob_rel;
   );
 
   // testbench state
-  int          errors = 0;
-  longint      cycle = 0;
-  bit   [47:0] tb_time;
-  bit   [23:0] boundary;
-  longint      next_boundary_cycle;
-  int          pending_delay = -1;
-  int          step_at = -1;
-  int          step_size = 0;
-  int          send_percent = 100;
-  bit          sending = 0;
-  int          enq_delay_prev = 1;
-  bit          next_enable = 1;
-  bit          next_locked = 0;
-  int          next_part = 384;
+  int                 errors = 0;
+  longint             cycle = 0;
+  bit          [47:0] tb_time;
+  bit          [23:0] boundary;
+  longint             next_boundary_cycle;
+  int                 pending_delay = -1;
+  int                 step_at = -1;
+  int                 step_size = 0;
+  int                 send_percent = 100;
+  bit                 sending = 0;
+  int                 enq_delay_prev = 1;
+  bit                 next_enable = 1;
+  bit                 next_locked = 0;
+  int                 next_part = 384;
 
   // reference model state
-  cell_t       queue[4][$];
-  flight_t     flight[4][$];
-  flight_t     directed[$];
-  int          directed_plane[$];
-  enq_t        enq_list[$];
-  superframe_t history[$];
-  int          free_addr[$];
-  int          part_count = 0;
-  int          held[4];
-  bit   [23:0] last_rel[4];
-  longint      exact_cycle[$];
-  bit   [23:0] exact_rel[$];
+  cell_t              queue               [4] [$];
+  flight_t            flight              [4] [$];
+  flight_t            directed            [$];
+  int                 directed_plane      [$];
+  enq_t               enq_list            [$];
+  superframe_t        history             [$];
+  int                 free_addr           [$];
+  int                 part_count = 0;
+  int                 held                [4];
+  bit          [23:0] last_rel            [4];
+  longint             exact_cycle         [$];
+  bit          [23:0] exact_rel           [$];
 
   // results
-  int          released = 0;
-  int          released_plane[4];
-  int          drops_seen[6];
-  int          stepped_seen = 0;
-  int          mismatch_seen = 0;
-  int          relcmp_seen = 0;
-  int          force_eq_at = -1;
-  int          force_cd_at = -1;
-  bit          expect_relcmp = 0;
+  int                 released = 0;
+  int                 released_plane      [4];
+  int                 drops_seen          [6];
+  int                 stepped_seen = 0;
+  int                 mismatch_seen = 0;
+  int                 relcmp_seen = 0;
+  int                 force_eq_at = -1;
+  int                 force_cd_at = -1;
+  bit                 expect_relcmp = 0;
 
   function automatic int signed24(bit [23:0] value);
     return int'($signed({{8{value[23]}}, value}));
@@ -177,9 +177,9 @@ module tb_rob_rel;
                                   output bit [23:0] rel);
     int delay = delay_for(stamp);
     int ahead;
-    rel = stamp + 24'(delay);
+    rel   = stamp + 24'(delay);
     ahead = signed24(rel - tb_time[23:0]);
-    drop = '0;
+    drop  = '0;
     if (!cal_locked || !csr_enable) drop[DROP_UNLOCKED] = 1;
     else if (ahead <= 0) drop[DROP_LATE] = 1;
     else if (ahead < MIN_AHEAD) drop[DROP_CLOSE] = 1;
@@ -205,14 +205,19 @@ module tb_rob_rel;
     if (rel_stepped && !rel_drop) fail("stepped without drop");
     if (rel_mismatch && rel_stepped) fail("mismatch and stepped together");
     case (item.outcome)
-      EXPECT_RELEASE: if (rel_drop) fail($sformatf("plane %0d item rel %h dropped (mismatch %0d)",
-                                                   plane, item.rel, rel_mismatch));
-      EXPECT_STEPPED: if (!rel_drop || !rel_stepped)
-          fail($sformatf("plane %0d item rel %h not dropped as stepped", plane, item.rel));
-      EXPECT_MISMATCH: if (!rel_drop || !rel_mismatch)
-          fail($sformatf("plane %0d item rel %h not dropped as mismatch", plane, item.rel));
-      EXPECT_EITHER: if (rel_drop && !rel_stepped)
-          fail($sformatf("plane %0d item rel %h dropped but not as stepped", plane, item.rel));
+      EXPECT_RELEASE:
+      if (rel_drop)
+        fail($sformatf("plane %0d item rel %h dropped (mismatch %0d)", plane, item.rel, rel_mismatch
+             ));
+      EXPECT_STEPPED:
+      if (!rel_drop || !rel_stepped)
+        fail($sformatf("plane %0d item rel %h not dropped as stepped", plane, item.rel));
+      EXPECT_MISMATCH:
+      if (!rel_drop || !rel_mismatch)
+        fail($sformatf("plane %0d item rel %h not dropped as mismatch", plane, item.rel));
+      EXPECT_EITHER:
+      if (rel_drop && !rel_stepped)
+        fail($sformatf("plane %0d item rel %h dropped but not as stepped", plane, item.rel));
       default: ;
     endcase
     if (!rel_drop) begin
@@ -284,9 +289,16 @@ module tb_rob_rel;
     #1;
     predict(plane, stamp, drop, rel);
     if (arr_drop !== drop || arr_ok !== (drop == 0))
-      fail($sformatf("plane %0d stamp %h: ok %b drop %b, expected drop %b", plane, stamp, arr_ok,
-                     arr_drop, drop));
-    for (int bit_index = 0; bit_index < 6; bit_index++) if (drop[bit_index]) drops_seen[bit_index]++;
+      fail($sformatf(
+           "plane %0d stamp %h: ok %b drop %b, expected drop %b",
+           plane,
+           stamp,
+           arr_ok,
+           arr_drop,
+           drop
+           ));
+    for (int bit_index = 0; bit_index < 6; bit_index++)
+      if (drop[bit_index]) drops_seen[bit_index]++;
     if (drop == 0) begin
       enq_t entry;
       cell_t item;
@@ -318,8 +330,8 @@ module tb_rob_rel;
       enq_t entry = enq_list.pop_front();
       enq_valid = 1'b1;
       enq_plane = 2'(entry.plane);
-      enq_addr = 9'(entry.addr);
-      enq_rel = entry.rel;
+      enq_addr  = 9'(entry.addr);
+      enq_rel   = entry.rel;
     end
   endtask
 
@@ -358,7 +370,9 @@ module tb_rob_rel;
       history.push_back('{tb_time[23:0], csr_delay});
       boundary = tb_time[23:0];
       next_boundary_cycle = cycle + SF_CYCLES;
-    end else if (pending_delay >= 0 && cal_sf_start == 1'b0 && signed24(tb_time[23:0] - boundary) == 1) begin
+    end else if (pending_delay >= 0 && cal_sf_start == 1'b0 && signed24(
+            tb_time[23:0] - boundary
+        ) == 1) begin
       csr_delay = 13'(pending_delay);
       pending_delay = -1;
     end
@@ -405,7 +419,8 @@ module tb_rob_rel;
     check_event();
     check_exact();
     if (rel_valid && rel_mismatch) relcmp_seen++;
-    if (chk_relcmp !== (rel_valid & rel_mismatch)) fail("chk_relcmp differs from the mismatch event");
+    if (chk_relcmp !== (rel_valid & rel_mismatch))
+      fail("chk_relcmp differs from the mismatch event");
     if (chk_relcmp && !expect_relcmp) fail("chk_relcmp without a forced fault");
     if (chk_parity !== 1'b0) fail("parity checker fired");
     if (chk_tvec !== 1'b0) fail("test-vector checker fired");
@@ -438,10 +453,11 @@ module tb_rob_rel;
   endtask
 
   task automatic report_phase(string name);
-    $display("%-28s cycle %8d released %6d late %0d close %0d far %0d part %0d order %0d unlocked %0d stepped %0d mismatch %0d",
-             name, cycle, released, drops_seen[DROP_LATE], drops_seen[DROP_CLOSE],
-             drops_seen[DROP_FAR], drops_seen[DROP_PART_FULL], drops_seen[DROP_ORDER],
-             drops_seen[DROP_UNLOCKED], stepped_seen, mismatch_seen);
+    $display(
+        "%-28s cycle %8d released %6d late %0d close %0d far %0d part %0d order %0d unlocked %0d stepped %0d mismatch %0d",
+        name, cycle, released, drops_seen[DROP_LATE], drops_seen[DROP_CLOSE], drops_seen[DROP_FAR],
+        drops_seen[DROP_PART_FULL], drops_seen[DROP_ORDER], drops_seen[DROP_UNLOCKED],
+        stepped_seen, mismatch_seen);
   endtask
 
   initial begin
@@ -469,7 +485,7 @@ module tb_rob_rel;
     history.push_back('{tb_time[23:0], 256});
     next_boundary_cycle = 281;
     repeat (3) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
 
     // unlocked, every arrival dropped, and locked at the first boundary
     sending = 1;
@@ -483,14 +499,14 @@ module tb_rob_rel;
     report_phase("D 256 full rate");
 
     // D = 4096 from the arriving boundary, a third of the slots
-    send_percent = 30;
+    send_percent  = 30;
     pending_delay = 4096;
     run(4 * SF_CYCLES);
     report_phase("D 4096");
     if (drops_seen[DROP_PART_FULL] != 0) fail("partition full at the admissible rate");
 
     // shorter D across a boundary, the overlap is dropped by the order rule
-    drops_before = drops_seen;
+    drops_before  = drops_seen;
     pending_delay = 2296;
     run(2 * SF_CYCLES);
     report_phase("D 4096 to 2296");
@@ -527,13 +543,13 @@ module tb_rob_rel;
     run(400);
     report_phase("directed drops");
     for (int bit_index = 0; bit_index < 6; bit_index++)
-      if (bit_index != DROP_PART_FULL && drops_seen[bit_index] == drops_before[bit_index])
-        fail($sformatf("no directed drop of kind %0d", bit_index));
+    if (bit_index != DROP_PART_FULL && drops_seen[bit_index] == drops_before[bit_index])
+      fail($sformatf("no directed drop of kind %0d", bit_index));
 
     // off-grid pulse stepping the timebase forward under traffic
     sending = 1;
     run(SF_CYCLES / 2);
-    step_at = int'(cycle) + 5000;
+    step_at   = int'(cycle) + 5000;
     step_size = 40;
     run(10000);
     report_phase("realignment");

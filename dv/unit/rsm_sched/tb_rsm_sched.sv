@@ -26,15 +26,15 @@ module tb_rsm_sched;
   } beat_t;
 
   typedef struct {
-    int        stream;
-    bit [11:0] seq;
-    bit        sop;
-    bit        eop;
-    bit [5:0]  size;
+    int         stream;
+    bit [11:0]  seq;
+    bit         sop;
+    bit         eop;
+    bit [5:0]   size;
     bit [511:0] data;
-    longint    due;
-    outcome_e  outcome;
-    mode_e     mode_before;
+    longint     due;
+    outcome_e   outcome;
+    mode_e      mode_before;
   } sched_t;
 
   typedef struct {
@@ -148,48 +148,48 @@ module tb_rsm_sched;
       .sm_tv_req        (sm_tv_req)
   );
 
-  int           errors = 0;
-  longint       cycle = 0;
+  int             errors = 0;
+  longint         cycle = 0;
 
   // resequencing memory and credit traffic
-  bit   [511:0] memory[CELLS];
-  bit           in_use[CELLS];
-  int           owner_win[CELLS];
-  bit   [2:0]   owner_epoch[CELLS];
-  int           free_addr[$];
-  desc_t        desc_queue[$];
-  beat_t        expect_beats[64][$];
-  int           credit_packets = 0;
-  int           credit_beats = 0;
-  bit           read_pending = 0;
-  bit   [8:0]   read_addr;
-  bit   [2:0]   window_epoch[64];
-  int           ready_percent = 100;
+  bit     [511:0] memory                [CELLS];
+  bit             in_use                [CELLS];
+  int             owner_win             [CELLS];
+  bit     [  2:0] owner_epoch           [CELLS];
+  int             free_addr             [    $];
+  desc_t          desc_queue            [    $];
+  beat_t          expect_beats          [   64] [$];
+  int             credit_packets = 0;
+  int             credit_beats = 0;
+  bit             read_pending = 0;
+  bit     [  8:0] read_addr;
+  bit     [  2:0] window_epoch          [   64];
+  int             ready_percent = 100;
 
   // scheduled traffic
-  sched_t       pending[$];
-  mode_e        stream_mode[64];
-  bit           stream_owed[64];
-  bit           stream_known[64];
-  bit   [11:0]  stream_expect[64];
-  longint       stream_open_at[64];
-  bit   [11:0]  send_seq[64];
-  int           send_left[64];
-  bit           sending = 0;
-  int           gap_percent = 0;
-  int           sched_delivered = 0;
-  int           sched_bp_expected = 0;
-  int           sched_aborts = 0;
-  int           timeouts_seen = 0;
-  int           active_stream = -1;
-  longint       first_at = -1;
-  int           first_stream;
-  beat_t        first_beat;
-  int           active_left = 0;
-  bit           held_now = 0;
-  bit           rel_taken = 0;
-  bit           was_valid = 0;
-  bit           was_taken = 0;
+  sched_t         pending               [    $];
+  mode_e          stream_mode           [   64];
+  bit             stream_owed           [   64];
+  bit             stream_known          [   64];
+  bit     [ 11:0] stream_expect         [   64];
+  longint         stream_open_at        [   64];
+  bit     [ 11:0] send_seq              [   64];
+  int             send_left             [   64];
+  bit             sending = 0;
+  int             gap_percent = 0;
+  int             sched_delivered = 0;
+  int             sched_bp_expected = 0;
+  int             sched_aborts = 0;
+  int             timeouts_seen = 0;
+  int             active_stream = -1;
+  longint         first_at = -1;
+  int             first_stream;
+  beat_t          first_beat;
+  int             active_left = 0;
+  bit             held_now = 0;
+  bit             rel_taken = 0;
+  bit             was_valid = 0;
+  bit             was_taken = 0;
 
   task automatic fail(string what);
     $display("%%Error: %s at cycle %0d", what, cycle);
@@ -202,9 +202,9 @@ module tb_rsm_sched;
     beat_t beat;
     int bytes = (eop && size != 0) ? size : 64;
     int left = bytes - 16 * index;
-    beat.data = data[index*128+:128];
-    beat.last = eop && index == last_index;
-    beat.keep = (beat.last && left < 16) ? 16'((1 << left) - 1) : 16'hFFFF;
+    beat.data  = data[index*128+:128];
+    beat.last  = eop && index == last_index;
+    beat.keep  = (beat.last && left < 16) ? 16'((1 << left) - 1) : 16'hFFFF;
     beat.abort = 0;
     return beat;
   endfunction
@@ -216,9 +216,9 @@ module tb_rsm_sched;
 
   function automatic beat_t null_beat();
     beat_t beat;
-    beat.data = '0;
-    beat.keep = '0;
-    beat.last = 1;
+    beat.data  = '0;
+    beat.keep  = '0;
+    beat.last  = 1;
     beat.abort = 1;
     return beat;
   endfunction
@@ -253,8 +253,8 @@ module tb_rsm_sched;
       desc.epoch = window_epoch[win];
       desc_queue.push_back(desc);
       for (int beat = 0; beat <= last_beat_of(eop, last_size); beat++)
-        expect_beats[win].push_back(make_beat(memory[addr], beat, eop, last_size,
-                                              last_beat_of(eop, last_size)));
+      expect_beats[win].push_back(
+          make_beat(memory[addr], beat, eop, last_size, last_beat_of(eop, last_size)));
     end
   endtask
 
@@ -263,11 +263,11 @@ module tb_rsm_sched;
     if (desc_queue.size() < 8) queue_packet();
     rob_rel_valid = desc_queue.size() > 0;
     if (rob_rel_valid) begin
-      rob_rel_win = 6'(desc_queue[0].win);
-      rob_rel_addr = 9'(desc_queue[0].addr);
-      rob_rel_sop = desc_queue[0].sop;
-      rob_rel_eop = desc_queue[0].eop;
-      rob_rel_size = desc_queue[0].size;
+      rob_rel_win   = 6'(desc_queue[0].win);
+      rob_rel_addr  = 9'(desc_queue[0].addr);
+      rob_rel_sop   = desc_queue[0].sop;
+      rob_rel_eop   = desc_queue[0].eop;
+      rob_rel_size  = desc_queue[0].size;
       rob_rel_epoch = desc_queue[0].epoch;
     end
   endtask
@@ -286,9 +286,14 @@ module tb_rsm_sched;
       return;
     end
     if (rsm_free_win != owner_win[rsm_free_addr] || rsm_free_epoch != owner_epoch[rsm_free_addr])
-      fail($sformatf("free of %0d as window %0d epoch %0d, expected %0d epoch %0d", rsm_free_addr,
-                     rsm_free_win, rsm_free_epoch, owner_win[rsm_free_addr],
-                     owner_epoch[rsm_free_addr]));
+      fail($sformatf(
+           "free of %0d as window %0d epoch %0d, expected %0d epoch %0d",
+           rsm_free_addr,
+           rsm_free_win,
+           rsm_free_epoch,
+           owner_win[rsm_free_addr],
+           owner_epoch[rsm_free_addr]
+           ));
     in_use[rsm_free_addr] = 0;
     free_addr.push_back(rsm_free_addr);
   endtask
@@ -340,7 +345,7 @@ module tb_rsm_sched;
     else if (mode == MODE_OPEN && (gap || item.sop)) item.outcome = OUT_ABORT;
     else if (mode == MODE_OPEN || item.sop) item.outcome = OUT_DELIVER;
     else item.outcome = OUT_DISCARD;
-    stream_known[stream] = 1;
+    stream_known[stream]  = 1;
     stream_expect[stream] = item.seq + 1;
   endtask
 
@@ -352,8 +357,13 @@ module tb_rsm_sched;
     bit wants = item.outcome != OUT_DISCARD;
     bit owed_before = stream_owed[stream];
     if (rsm_drop_evt[BP_BIT] !== (wants && !can_go))
-      fail($sformatf("stream %0d seq %0d: backpressure drop %b, expected %b", stream, item.seq,
-                     rsm_drop_evt[BP_BIT], wants && !can_go));
+      fail($sformatf(
+           "stream %0d seq %0d: backpressure drop %b, expected %b",
+           stream,
+           item.seq,
+           rsm_drop_evt[BP_BIT],
+           wants && !can_go
+           ));
     if (wants && !can_go) begin
       sched_bp_expected++;
       if (item.outcome == OUT_ABORT || item.mode_before == MODE_OPEN) begin
@@ -367,7 +377,7 @@ module tb_rsm_sched;
       OUT_DELIVER: begin
         int last = last_beat_of(item.eop, item.size);
         for (int beat = 0; beat <= last; beat++)
-          expect_beats[stream].push_back(make_beat(item.data, beat, item.eop, item.size, last));
+        expect_beats[stream].push_back(make_beat(item.data, beat, item.eop, item.size, last));
         if (item.mode_before != MODE_OPEN) stream_open_at[stream] = cycle - 1;
         stream_mode[stream] = item.eop ? MODE_IDLE : MODE_OPEN;
         active_stream = stream;
@@ -402,7 +412,8 @@ module tb_rsm_sched;
     if (stream < 32 || !m_axis_tuser[2]) return;
     if (stream_owed[stream]) begin
       stream_owed[stream] = 0;
-    end else if (expect_beats[stream].size() > 0 && expect_beats[stream][0].abort) begin
+    end else
+    if (expect_beats[stream].size() > 0 && expect_beats[stream][0].abort) begin
     end else if (stream_mode[stream] == MODE_OPEN &&
                  cycle - stream_open_at[stream] > csr_sched_timeout) begin
       // a scan closes a stream open too long
@@ -426,9 +437,18 @@ module tb_rsm_sched;
     want = expect_beats[stream].pop_front();
     if (m_axis_tdata !== want.data || m_axis_tkeep !== want.keep || m_axis_tlast !== want.last
         || m_axis_tuser[2] !== want.abort)
-      fail($sformatf("stream %0d beat data %h keep %h last %b abort %b, expected %h %h %b %b",
-                     stream, m_axis_tdata[31:0], m_axis_tkeep, m_axis_tlast, m_axis_tuser[2],
-                     want.data[31:0], want.keep, want.last, want.abort));
+      fail($sformatf(
+           "stream %0d beat data %h keep %h last %b abort %b, expected %h %h %b %b",
+           stream,
+           m_axis_tdata[31:0],
+           m_axis_tkeep,
+           m_axis_tlast,
+           m_axis_tuser[2],
+           want.data[31:0],
+           want.keep,
+           want.last,
+           want.abort
+           ));
     if (stream < 32) begin
       credit_beats++;
       if (want.last) credit_packets++;
@@ -526,32 +546,32 @@ module tb_rsm_sched;
     sm_tv_req = 0;
     for (int addr = 0; addr < CELLS; addr++) free_addr.push_back(addr);
     for (int stream = 0; stream < 64; stream++) begin
-      next_is_sop[stream] = 1;
+      next_is_sop[stream]  = 1;
       window_epoch[stream] = 3'(stream);
     end
     repeat (3) @(posedge clk);
-    rst_n = 1;
+    rst_n   = 1;
 
     // host always ready, scheduled cells cut into packets
     sending = 1;
     run(20000);
-    $display("ready host        cycle %6d sched %0d aborts %0d bp %0d credit packets %0d",
-             cycle, sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+    $display("ready host        cycle %6d sched %0d aborts %0d bp %0d credit packets %0d", cycle,
+             sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
     if (sched_bp_expected != 0) fail("backpressure drop with the host always ready");
 
     // host backpressure
     ready_percent = 80;
     run(20000);
-    $display("backpressure      cycle %6d sched %0d aborts %0d bp %0d credit packets %0d",
-             cycle, sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+    $display("backpressure      cycle %6d sched %0d aborts %0d bp %0d credit packets %0d", cycle,
+             sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
     if (sched_bp_expected == 0) fail("no backpressure drop");
 
     // sequence gaps
     ready_percent = 100;
-    gap_percent = 10;
+    gap_percent   = 10;
     run(20000);
-    $display("gaps              cycle %6d sched %0d aborts %0d bp %0d credit packets %0d",
-             cycle, sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+    $display("gaps              cycle %6d sched %0d aborts %0d bp %0d credit packets %0d", cycle,
+             sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
     if (sched_aborts == 0) fail("no abort after a gap");
     gap_percent = 0;
 
@@ -564,7 +584,8 @@ module tb_rsm_sched;
     csr_sched_timeout = 16'hFFFF;
 
     drain();
-    if (sched_delivered < 2000) fail($sformatf("only %0d scheduled cells delivered", sched_delivered));
+    if (sched_delivered < 2000)
+      fail($sformatf("only %0d scheduled cells delivered", sched_delivered));
     if (credit_packets < 1000) fail($sformatf("only %0d credit packets", credit_packets));
 
     if (errors == 0) $display("TEST PASSED");
