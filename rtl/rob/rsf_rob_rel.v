@@ -109,7 +109,7 @@ module rsf_rob_rel (
   wire [            RSF_NUM_PLANES-1:0] direct_bus;
   wire [ RSF_NUM_PLANES*RSF_ROB_AW-1:0] head_addr_bus;
   wire [ RSF_NUM_PLANES*RSF_ROB_AW-1:0] tail_addr_bus;
-  wire [            RSF_NUM_PLANES-1:0] head_valid;
+  wire [            RSF_NUM_PLANES-1:0] near_due;
   wire [            RSF_NUM_PLANES-1:0] queue_more;
   wire [            RSF_NUM_PLANES-1:0] cmp_eq_hit;
   wire [            RSF_NUM_PLANES-1:0] cmp_cd_hit;
@@ -121,6 +121,7 @@ module rsf_rob_rel (
   reg  [               RSF_PLANE_W-1:0] sel_plane;
   reg                                   sel_any;
   wire [                  RSF_TS_W-1:0] lead_sum;
+  wire                                  lead_use;
 
   // Link RAM
   wire                                  append;
@@ -300,11 +301,15 @@ module rsf_rob_rel (
   assign sched_cells = part_q;
 
   // timebase plus lead, compare (a)
+  // The adder is needed only while a head is being loaded or is one cycle
+  // from its release, so test vectors also get through under traffic.
+  assign lead_use = |near_due;
+
   rsf_tsadd_chk u_add_lead (
       .clk      (clk),
       .rst_n    (rst_n),
       .lat      (sm_latent),
-      .use_valid(|head_valid),
+      .use_valid(lead_use),
       .a        (now),
       .b        (RelLead),
       .sum      (lead_sum),
@@ -414,12 +419,12 @@ module rsf_rob_rel (
       assign count_range_bad = reload & (|count_calc[RSF_TS_W-1:CountW]);
       assign count_now = reload ? count_calc[CountW-1:0] : count_q;
 
-      assign cmp_eq_hit[plane] = valid_q & (lead_sum == rel_q);
+      assign cmp_eq_hit[plane] = valid_q & lead_use & (lead_sum == rel_q);
       assign cmp_cd_hit[plane] = valid_q & ~count_range_bad & (count_now == {CountW{1'b0}});
       assign plane_late[plane] = valid_q & (overdue_q | count_range_bad);
       assign plane_due[plane] = plane_late[plane] | cmp_eq_hit[plane] | cmp_cd_hit[plane];
 
-      assign head_valid[plane] = valid_q;
+      assign near_due[plane] = valid_q & (reload | (count_q < 2));
       assign head_addr_bus[plane*RSF_ROB_AW+:RSF_ROB_AW] = addr_q;
 
       // head update {valid, armed, overdue}

@@ -154,6 +154,10 @@ module tb_rob_rel;
   int                 force_eq_at = -1;
   int                 force_cd_at = -1;
   bit                 expect_relcmp = 0;
+  int                 lead_tests = 0;
+
+  // the lead adder must get its test vectors
+  always @(posedge clk) if (dut.add_done_unused[5]) lead_tests++;
 
   function automatic int signed24(bit [23:0] value);
     return int'($signed({{8{value[23]}}, value}));
@@ -564,6 +568,7 @@ module tb_rob_rel;
     if (relcmp_seen != 2) fail($sformatf("%0d compare mismatches, expected 2", relcmp_seen));
     drain();
 
+    if (lead_tests < 50) fail($sformatf("lead adder tested only %0d times", lead_tests));
     for (int plane = 0; plane < 4; plane++) begin
       if (released_plane[plane] < 1000)
         fail($sformatf("plane %0d released only %0d cells", plane, released_plane[plane]));
