@@ -546,8 +546,10 @@ at the expected boundary. A pulse two or more cycles off realigns the slot
 counters and steps the timebase to the pulse, raises ``PULSE_OFFGRID`` and
 keeps the lock. Every release countdown is reloaded from the new timebase in
 the same cycle, and cells whose release time was stepped over are dropped as
-late. A superframe without a pulse raises ``PULSE_MISSING`` and the counters
-run on.
+late. No plane sends a scheduled cell in slot 0 after a realignment, because
+its calendar entries cannot be read in time. A superframe without a pulse
+raises ``PULSE_MISSING`` and the counters run on, so a pulse that comes late
+raises ``PULSE_MISSING`` and then ``PULSE_OFFGRID``.
 
 The first cycle of every superframe (slot 0, phase 0, also after a
 realignment or a load) is its boundary, and ``cal_time[23:0]`` in that cycle
