@@ -131,23 +131,23 @@ module tb_rob_rel;
   int                 next_part = 384;
 
   // reference model state
-  cell_t              queue               [4] [$];
-  flight_t            flight              [4] [$];
-  flight_t            directed            [$];
-  int                 directed_plane      [$];
-  enq_t               enq_list            [$];
-  superframe_t        history             [$];
-  int                 free_addr           [$];
+  cell_t              queue                [4] [$];
+  flight_t            flight               [4] [$];
+  flight_t            directed             [$];
+  int                 directed_plane       [$];
+  enq_t               enq_list             [$];
+  superframe_t        history              [$];
+  int                 free_addr            [$];
   int                 part_count = 0;
-  int                 held                [4];
-  bit          [23:0] last_rel            [4];
-  longint             exact_cycle         [$];
-  bit          [23:0] exact_rel           [$];
+  int                 held                 [4];
+  bit          [23:0] last_rel             [4];
+  longint             exact_cycle          [$];
+  bit          [23:0] exact_rel            [$];
 
   // results
   int                 released = 0;
-  int                 released_plane      [4];
-  int                 drops_seen          [6];
+  int                 released_plane       [4];
+  int                 drops_seen           [6];
   int                 stepped_seen = 0;
   int                 mismatch_seen = 0;
   int                 relcmp_seen = 0;
@@ -155,6 +155,9 @@ module tb_rob_rel;
   int                 force_cd_at = -1;
   bit                 expect_relcmp = 0;
   int                 lead_tests = 0;
+  bit                 latent_on_append = 0;
+  longint             latent_at = -1;
+  int                 link_bad_seen = 0;
 
   // the lead adder must get its test vectors
   always @(posedge clk) if (dut.add_done_unused[5]) lead_tests++;
@@ -426,12 +429,20 @@ module tb_rob_rel;
     if (chk_relcmp !== (rel_valid & rel_mismatch))
       fail("chk_relcmp differs from the mismatch event");
     if (chk_relcmp && !expect_relcmp) fail("chk_relcmp without a forced fault");
-    if (chk_parity !== 1'b0) fail("parity checker fired");
-    if (chk_tvec !== 1'b0) fail("test-vector checker fired");
+    if (chk_parity !== 1'b0 && latent_at < 0) fail("parity checker fired");
+    if (dut.link_bad_q) link_bad_seen++;
+    if (chk_tvec !== 1'b0 && latent_at < 0) fail("test-vector checker fired");
     if (sched_cells !== 10'(part_count))
       fail($sformatf("sched_cells %0d, model %0d", sched_cells, part_count));
     send_cells();
     present_enqueue();
+    #0;
+    sm_latent = 1'b0;
+    if (latent_on_append && dut.append) begin
+      sm_latent = 1'b1;
+      latent_on_append = 0;
+      latent_at = cycle;
+    end
     present_arrival();
   endtask
 
@@ -573,6 +584,17 @@ module tb_rob_rel;
       if (released_plane[plane] < 1000)
         fail($sformatf("plane %0d released only %0d cells", plane, released_plane[plane]));
     end
+
+    // a link word written under the latent input fails its check when fetched
+    sending = 1;
+    run(500);
+    latent_on_append = 1;
+    run(1000);
+    report_phase("link parity");
+    if (latent_at < 0) fail("no append to corrupt");
+    if (link_bad_seen != 1)
+      fail($sformatf("link parity fired %0d times, expected once", link_bad_seen));
+    drain();
 
     // latent input corrupts the parity generator
     @(negedge clk);
