@@ -3,6 +3,7 @@ module tb_rsm_sched;
 
   localparam int BP_BIT = 6;
   localparam int GAP_BIT = 0;
+  localparam int UNCORR_BIT = 4;
   localparam int LEAD = 2;
   localparam int CELLS = 512;
 
@@ -32,6 +33,7 @@ module tb_rsm_sched;
     bit         eop;
     bit [5:0]   size;
     bit [511:0] data;
+    bit         uncorr;
     longint     due;
     outcome_e   outcome;
     mode_e      mode_before;
@@ -44,6 +46,8 @@ module tb_rsm_sched;
     bit       eop;
     bit [5:0] size;
     bit [2:0] epoch;
+    bit       gap;
+    bit       flush;
   } desc_t;
 
   logic         clk = 1'b0;
@@ -165,6 +169,8 @@ module tb_rsm_sched;
   bit     [  8:0] read_addr;
   bit     [  2:0] window_epoch          [   64];
   int             ready_percent = 100;
+  int             broken_percent = 0;
+  bit             credit_on = 1;
 
   // scheduled traffic
   sched_t         pending               [    $];
@@ -177,6 +183,8 @@ module tb_rsm_sched;
   int             send_left             [   64];
   bit             sending = 0;
   int             gap_percent = 0;
+  int             uncorr_percent = 0;
+  int             uncorr_events = 0;
   int             sched_delivered = 0;
   int             sched_bp_expected = 0;
   int             sched_aborts = 0;
@@ -230,21 +238,38 @@ module tb_rsm_sched;
   endfunction
 
   // credit packets on windows of sources 0 to 7
+  // A broken packet has a gap marker or a flush after its first cells, so
+  // it is dropped and only freed. A flush also moves the window's epoch.
   task automatic queue_packet();
     int win = $urandom_range(31);
     int cells = $urandom_range(1, 5);
     bit [5:0] last_size = 6'($urandom_range(1, 64));
-    if (free_addr.size() < cells) return;
+    int broken = (cells > 1 && $urandom_range(99) < broken_percent) ? $urandom_range(1, 2) : 0;
+    int cut = cells > 1 ? $urandom_range(1, cells - 1) : cells;
+    if (free_addr.size() < cells || !credit_on) return;
     for (int index = 0; index < cells; index++) begin
       desc_t desc;
-      int pick = $urandom_range(free_addr.size() - 1);
-      int addr = free_addr[pick];
+      int pick;
+      int addr;
       bit eop = index == cells - 1;
+      if (broken != 0 && index == cut) begin
+        desc = '{default: 0};
+        desc.win = win;
+        desc.gap = broken == 1;
+        desc.flush = broken == 2;
+        if (desc.flush) window_epoch[win]++;
+        desc.epoch = window_epoch[win];
+        desc_queue.push_back(desc);
+        if (desc.flush) return;
+      end
+      pick = $urandom_range(free_addr.size() - 1);
+      addr = free_addr[pick];
       free_addr.delete(pick);
       memory[addr] = random_cell();
       in_use[addr] = 1;
       owner_win[addr] = win;
       owner_epoch[addr] = window_epoch[win];
+      desc = '{default: 0};
       desc.win = win;
       desc.addr = addr;
       desc.sop = index == 0;
@@ -252,9 +277,10 @@ module tb_rsm_sched;
       desc.size = desc.sop && !eop ? 6'(cells) : (eop ? last_size : 6'd0);
       desc.epoch = window_epoch[win];
       desc_queue.push_back(desc);
-      for (int beat = 0; beat <= last_beat_of(eop, last_size); beat++)
-      expect_beats[win].push_back(
-          make_beat(memory[addr], beat, eop, last_size, last_beat_of(eop, last_size)));
+      if (broken == 0)
+        for (int beat = 0; beat <= last_beat_of(eop, last_size); beat++)
+        expect_beats[win].push_back(
+            make_beat(memory[addr], beat, eop, last_size, last_beat_of(eop, last_size)));
     end
   endtask
 
@@ -269,6 +295,8 @@ module tb_rsm_sched;
       rob_rel_eop   = desc_queue[0].eop;
       rob_rel_size  = desc_queue[0].size;
       rob_rel_epoch = desc_queue[0].epoch;
+      rob_rel_null  = desc_queue[0].gap;
+      rob_rel_flush = desc_queue[0].flush;
     end
   endtask
 
@@ -311,6 +339,7 @@ module tb_rsm_sched;
     item.eop = send_left[stream] == 1;
     item.size = item.eop ? 6'($urandom_range(0, 63)) : 6'd0;
     item.data = random_cell();
+    item.uncorr = $urandom_range(99) < uncorr_percent;
     item.due = cycle + LEAD + 2;
     next_is_sop[stream] = item.eop;
     send_seq[stream]++;
@@ -331,7 +360,7 @@ module tb_rsm_sched;
     rob_sched_sop = pending[0].sop;
     rob_sched_eop = pending[0].eop;
     rob_sched_size = pending[0].size;
-    rob_sched_uncorr = 0;
+    rob_sched_uncorr = pending[0].uncorr;
     rob_sched_data = pending[0].data;
   endtask
 
@@ -342,6 +371,7 @@ module tb_rsm_sched;
     mode_e mode = stream_mode[stream];
     item.mode_before = mode;
     if (stream_owed[stream]) item.outcome = OUT_ABORT;
+    else if (item.uncorr) item.outcome = mode == MODE_OPEN ? OUT_ABORT : OUT_DISCARD;
     else if (mode == MODE_OPEN && (gap || item.sop)) item.outcome = OUT_ABORT;
     else if (mode == MODE_OPEN || item.sop) item.outcome = OUT_DELIVER;
     else item.outcome = OUT_DISCARD;
@@ -356,6 +386,12 @@ module tb_rsm_sched;
     bit can_go = !held_now && active_left == 0;
     bit wants = item.outcome != OUT_DISCARD;
     bit owed_before = stream_owed[stream];
+    if (rsm_drop_evt[UNCORR_BIT] !== (item.uncorr && !owed_before &&
+                                      (item.mode_before == MODE_OPEN || item.sop)))
+      fail($sformatf(
+           "stream %0d seq %0d: uncorrectable drop %b", stream, item.seq, rsm_drop_evt[UNCORR_BIT]
+           ));
+    if (rsm_drop_evt[UNCORR_BIT]) uncorr_events++;
     if (rsm_drop_evt[BP_BIT] !== (wants && !can_go))
       fail($sformatf(
            "stream %0d seq %0d: backpressure drop %b, expected %b",
@@ -502,11 +538,16 @@ module tb_rsm_sched;
   task automatic run(int cycles);
     repeat (cycles) one_cycle();
   endtask
-
   task automatic drain();
     sending = 0;
+    credit_on = 0;
     ready_percent = 100;
     run(3000);
+    for (int addr = 0; addr < CELLS; addr++)
+      if (in_use[addr]) fail($sformatf("address %0d never freed", addr));
+    for (int win = 0; win < 32; win++)
+      if (expect_beats[win].size() != 0)
+        fail($sformatf("window %0d still expects %0d beats", win, expect_beats[win].size()));
     for (int stream = 0; stream < 64; stream++) begin
       if (expect_beats[stream].size() != 0 && stream >= 32)
         fail($sformatf("stream %0d still expects %0d beats", stream, expect_beats[stream].size()));
@@ -573,7 +614,18 @@ module tb_rsm_sched;
     $display("gaps              cycle %6d sched %0d aborts %0d bp %0d credit packets %0d", cycle,
              sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
     if (sched_aborts == 0) fail("no abort after a gap");
-    gap_percent = 0;
+    gap_percent = 0;  // uncorrectable scheduled cells and broken credit packets
+    uncorr_percent = 5;
+    broken_percent = 10;
+    ready_percent = 90;
+    run(20000);
+    $display(
+        "errors and drops  cycle %6d sched %0d aborts %0d uncorrectable %0d credit packets %0d",
+        cycle, sched_delivered, sched_aborts, uncorr_events, credit_packets);
+    if (uncorr_events == 0) fail("no uncorrectable scheduled cell");
+    uncorr_percent = 0;
+    broken_percent = 0;
+    ready_percent = 100;
 
     // a stream left open times out
     csr_sched_timeout = 16'd500;
