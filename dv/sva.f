@@ -3,6 +3,7 @@ dv/sva/rsf_axis_sva.sv
 dv/sva/rsf_apb_sva.sv
 dv/sva/rsf_top_bind.sv
 dv/sva/rsf_rob_sva.sv
+dv/sva/rsf_rob_rel_sva.sv
 dv/sva/rsf_rsm_sva.sv
 dv/sva/rsf_cal_sva.sv
 dv/sva/rsf_csr_sva.sv
