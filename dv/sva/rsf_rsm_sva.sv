@@ -18,6 +18,8 @@ module rsf_rsm_sva (
     input logic         credit_last,
     input logic [  5:0] head_win,
     input logic         sched_beat_valid,
+    input logic         sched_first,
+    input logic [  5:0] sched_stream,
     input logic         sm_kill,
     input logic         m_axis_tvalid,
     input logic         m_axis_tready,
@@ -66,7 +68,16 @@ module rsf_rsm_sva (
       m_axis_tvalid && !m_axis_tready && !sm_kill |=> m_axis_tvalid && $stable(
       {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tdest, m_axis_tuser}
   ))
-  else $error("rsf_rsm output beat changed or withdrawn before the host took it");
+  else
+    $error(
+        "rsf_rsm output beat changed or withdrawn before the host took it"
+    );  // The first beat of a scheduled cell is on the port in the next cycle, T
+  a_sched_first_at_t :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_first && !sm_kill |=> m_axis_tvalid && {m_axis_tid, m_axis_tdest} == $past(
+      sched_stream
+  ))
+  else $error("rsf_rsm scheduled first beat missed its cycle");
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(beat_take && sched_beat_valid))
@@ -109,6 +120,8 @@ bind rsf_rsm rsf_rsm_sva u_rsm_sva (
     .credit_last     (credit_last),
     .head_win        (head_win),
     .sched_beat_valid(sched_beat_valid),
+    .sched_first     (u_sched.stage_go),
+    .sched_stream    (u_sched.stage_stream),
     .sm_kill         (sm_kill),
     .m_axis_tvalid   (m_axis_tvalid),
     .m_axis_tready   (m_axis_tready),
