@@ -12,7 +12,13 @@ BUILD := build
 
 all: ci
 
-ci: lint test elab mutants-ci
+# Lint and elab take one core each beside the tests, which size themselves
+# to every core. The deliberate faults follow once the tests are done.
+ci:
+	status=0; \
+	$(MAKE) -j3 lint test elab || status=1; \
+	$(MAKE) mutants-ci || status=1; \
+	exit $$status
 
 # lint
 

@@ -22,47 +22,52 @@ if [ "${1:-}" = "--ci" ]; then
   fi
 fi
 
-killed=0
-survived=0
-broken=0
-mkdir -p "$out"
-while IFS=$'\t' read -r id unit file line old new test; do
-  case "$id" in '#'* | id | '') continue ;; esac
-  if [ -n "$units" ] && ! echo "$units" | grep -qx "$unit"; then
-    continue
-  fi
-
-  # fresh copy of the tree without build products
+# One row in its own copy of the tree. The test builds with two jobs
+# because the rows themselves run in parallel.
+run_row() {
+  local id="$1" unit file line old new test copy result
+  IFS=$'\t' read -r _ unit file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "STALE    $id $file:$line no longer holds the drawn text"
-    broken=$((broken + 1))
-    continue
+    echo "STALE    $id $file:$line no longer holds the drawn text" > "$out/$id.result"
+    return
   fi
   NEW_TEXT="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] {print ENVIRON["NEW_TEXT"]; next} {print}' \
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
   # a mutant often leaves a signal unused, which is no reason to skip it
-  (cd "$copy" && JOBS=1 EXTRA_VERILATOR_FLAGS=-Wno-fatal scripts/run_tests.sh "$test" > mutant.log 2>&1)
+  (cd "$copy" && JOBS=1 BUILD_JOBS=2 TEST_OUT=build/test EXTRA_VERILATOR_FLAGS=-Wno-fatal \
+    scripts/run_tests.sh "$test" > mutant.log 2>&1)
   result=$(cat "$copy/build/test/$test/result" 2> /dev/null || echo NORESULT)
   case "$result" in
-    FAIL)
-      echo "KILLED   $id $file:$line by $test"
-      killed=$((killed + 1))
-      ;;
-    PASS)
-      echo "SURVIVED $id $file:$line $test"
-      survived=$((survived + 1))
-      ;;
-    *)
-      echo "NOTRUN   $id $file:$line $test ($result)"
-      broken=$((broken + 1))
-      ;;
+    FAIL) echo "KILLED   $id $file:$line by $test" ;;
+    PASS) echo "SURVIVED $id $file:$line $test" ;;
+    *) echo "NOTRUN   $id $file:$line $test ($result)" ;;
+  esac > "$out/$id.result"
+}
+export -f run_row
+export table out
+
+mkdir -p "$out"
+ids=$(UNITS="$units" awk -F'\t' '
+  BEGIN { n = split(ENVIRON["UNITS"], list, "\n"); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
+  $1 ~ /^M[0-9]+$/ && (n == 0 || ($2 in keep)) { print $1 }' "$table")
+echo -n "$ids" | xargs -r -P "${JOBS:-$(nproc)}" -n 1 bash -c 'run_row "$1"' _
+
+killed=0
+survived=0
+broken=0
+for id in $ids; do
+  cat "$out/$id.result"
+  case "$(cut -d' ' -f1 "$out/$id.result")" in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    *) broken=$((broken + 1)) ;;
   esac
-done < "$table"
+done
 
 if [ "$broken" -gt 0 ]; then
   echo "$killed killed, $survived survived, $broken not run"

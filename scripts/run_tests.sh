@@ -3,7 +3,7 @@
 set -uo pipefail
 
 only="${1:-}"
-jobs="${JOBS:-4}"
+jobs="${JOBS:-$(nproc)}"
 build_jobs="${BUILD_JOBS:-$(nproc)}"
 limit="${TEST_TIMEOUT:-900}"
 build_limit="${BUILD_TIMEOUT:-1800}"
@@ -79,7 +79,8 @@ if [ -z "$selected" ]; then
   exit 1
 fi
 
-# Builds first, one per test or per shared top, then the runs
+# Builds first, one per test or per shared top, then the runs. The builds
+# and runs of the whole top go first because they take longest.
 plan=""
 while read -r name folder seed top; do
   dir=$(build_dir "$name" "$folder" "$top")
@@ -87,12 +88,14 @@ while read -r name folder seed top; do
   if [ "$top" = "-" ]; then
     btop="tb_$name"
   fi
-  plan+="$name $folder $seed $top $dir $btop"$'\n'
+  rank=1
+  case "$folder" in dv/top*) rank=0 ;; esac
+  plan+="$rank $name $folder $seed $top $dir $btop"$'\n'
 done <<< "$selected"
 
-echo -n "$plan" | awk 'NF == 6 {print $2, $6, $5}' | sort -u \
+echo -n "$plan" | awk 'NF == 7 {print $1, $3, $7, $6}' | sort -u | sort -s -n -k1,1 | cut -d' ' -f2- \
   | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _
-echo -n "$plan" | awk 'NF == 6 {print $1, $2, $3, $4, $5}' \
+echo -n "$plan" | sort -s -n -k1,1 | awk 'NF == 7 {print $2, $3, $4, $5, $6}' \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 known=""
