@@ -78,15 +78,19 @@ puts $report "total negative slack [sta::format_time [sta::total_negative_slack_
 close $report
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $rpt
 set fields {fanout cap slew}
-puts "register to register"
-report_checks -path_delay max -digits 3 -fields $fields \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins] >> $rpt
-puts "input to register"
-report_checks -path_delay max -digits 3 -fields $fields \
-  -from [all_inputs] -to [all_registers -data_pins] >> $rpt
-puts "register to output"
-report_checks -path_delay max -digits 3 -fields $fields \
-  -from [all_registers -clock_pins] -to [all_outputs] >> $rpt
+if {[llength [all_registers]]} {
+  puts "register to register"
+  report_checks -path_delay max -digits 3 -fields $fields \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins] >> $rpt
+  puts "input to register"
+  report_checks -path_delay max -digits 3 -fields $fields \
+    -from [all_inputs] -to [all_registers -data_pins] >> $rpt
+  puts "register to output"
+  report_checks -path_delay max -digits 3 -fields $fields \
+    -from [all_registers -clock_pins] -to [all_outputs] >> $rpt
+} else {
+  report_checks -path_delay max -digits 3 -fields $fields >> $rpt
+}
 report_checks -path_delay max -digits 3 -format end -group_path_count 200 \
   -endpoint_path_count 1 -slack_max 2.0 >> $rpt
 
