@@ -139,20 +139,54 @@ rsf_crd killed all 12 rows.
 ## Running
 
 The test command is `make ci`, which runs `lint`, `test`, `elab` and
-`mutants-ci`. `.ci/run` installs what it needs and calls it.
+`mutants-ci`. Lint and elab run beside the tests, and the deliberate faults
+follow them. `.ci/run` installs what it needs and calls it.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole design and on every primitive, waivers in `rtl/lint.vlt` |
-| `make test` | All tests in `dv/tests.list`, or one with `T=<name>`; prints `N passed, N failed` |
+| `make test` | All tests in `dv/tests.list`, or one with `T=<name>`, on as many jobs as the machine has cores (`JOBS`, `BUILD_JOBS`); prints `N passed, N failed` |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | Murphi model of the credit protocol with rumur (outside CI) |
-| `make mutants` | Deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | Deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, in parallel |
 | `make faultsim` | kyupy stuck-at simulation of the checked comparator and adder under their test vectors |
 | `make campaign` | Fault-injection campaign of 10,000 single-bit flips (outside CI) |
-| `make synth` | Yosys synthesis for IHP SG13G2 with the SRAM macros and OpenSTA at the slow corner (outside CI) |
+| `make synth` | Yosys synthesis for IHP SG13G2 with the SRAM macros, then OpenROAD timing at the slow corner after fanout repair (outside CI) |
+| `make gls` | Icarus simulation of the synthesized netlist from X through reset (outside CI) |
 | `make pnr` | The stock OpenROAD flow on `syn/config.mk` (outside CI, not run yet) |
 
 The testbench is class-based SystemVerilog for Verilator 5.052. All top-level
 tests share one build of four endpoints on a four-plane model
 (`dv/top/tb_top.sv`) and are picked at run time with `+test=<name>`.
+
+### Synthesis and timing
+
+`make synth` maps the design with Yosys and keeps every unit as its own
+module. OpenROAD then reads the netlist, makes a floorplan at 40% utilization,
+places the SRAM macros in rows and the cells roughly, and runs `repair_design`,
+which buffers every net above the library limit of 8 loads. Setup slack is
+taken after that repair, on data pins only, because the reset tree is not
+balanced before layout. The results are written to `build/synth/`:
+
+| File | Contents |
+| --- | --- |
+| `<top>_units.rpt` | Cells, flip-flops, SRAM macros, worst slack and worst endpoint of each unit |
+| `<top>_paths.rpt` | The worst path of each unit |
+| `<top>_timing.rpt` | Worst and total negative slack, remaining design rule violations and the worst path of each path group |
+| `<top>_area.rpt` | Yosys cell statistics per module |
+
+`RSF_TOP` and `RSF_FILELIST` pick a smaller design, for example
+`make synth RSF_TOP=rsf_cal` or `make synth RSF_TOP=rsf_crc8
+RSF_FILELIST=rtl/lib.f`. Note that the timing before repair is far worse and
+is printed in `build/synth/openroad.log` only.
+
+### Gate-level reset run
+
+`make gls` simulates the same netlist in Icarus with the IHP standard cell
+models and the SRAM macro models, starting from X. The testbench is
+`dv/gls/tb_gls_<top>.v`. For `rsf_top` it holds reset, checks that
+`s_axis_tready`, `m_axis_tvalid`, `pl_tx_valid`, `pl_rx_credit`, `pready`,
+`pslverr`, `irq` and `fault` are known and low through reset and after it,
+and reads `ID` (0x52534601) and `CTRL` (0x00000002) over APB. For `rsf_cal`
+(`make gls RSF_TOP=rsf_cal`) it also writes and reads calendar words before
+and after the clearing sweep.
