@@ -305,6 +305,7 @@ module rsf_ing_voq (
       .ADDR_W(RSF_VOQ_W)
   ) u_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a_en   (1'b1),
       .a_we   (1'b0),
       .a_addr (s0_voq),
