@@ -16,7 +16,7 @@ all: ci
 # to every core. The deliberate faults follow once the tests are done.
 ci:
 	status=0; \
-	$(MAKE) -j3 lint test elab || status=1; \
+	$(MAKE) -j3 --output-sync=target lint test elab || status=1; \
 	$(MAKE) mutants-ci || status=1; \
 	exit $$status
 
@@ -103,7 +103,7 @@ GLS_MODELS = $(SG13_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
 gls: $(NETLIST)
 	mkdir -p $(BUILD)/gls
 	iverilog -g2005 -gno-specify -Irtl/include -s tb_gls_$(RSF_TOP) -o $(BUILD)/gls/$(RSF_TOP).vvp \
-	  dv/gls/tb_gls_$(RSF_TOP).v build/synth/$(RSF_TOP)_gls.v $(GLS_MODELS) 2>&1 \
+	  dv/gls/tb_gls_$(RSF_TOP).v $(wildcard dv/gls/rsf_*.v) build/synth/$(RSF_TOP)_gls.v $(GLS_MODELS) 2>&1 \
 	  | grep -v 'sorry: ifnone with an edge-sensitive path' ; test $${PIPESTATUS[0]} -eq 0
 	vvp -n $(BUILD)/gls/$(RSF_TOP).vvp > $(BUILD)/gls/$(RSF_TOP).log 2>&1; \
 	  grep -E '^(ERROR|TEST)' $(BUILD)/gls/$(RSF_TOP).log | tail -20; \

@@ -184,9 +184,14 @@ is printed in `build/synth/openroad.log` only.
 
 `make gls` simulates the same netlist in Icarus with the IHP standard cell
 models and the SRAM macro models, starting from X. The testbench is
-`dv/gls/tb_gls_<top>.v`. For `rsf_top` it holds reset, checks that
+`dv/gls/tb_gls_<top>.v`. For `rsf_top` it builds two endpoints joined by four
+plane models (`dv/gls/rsf_gls_plane.v`), which route whole cells by their
+destination and keep to the link credits. It holds reset and checks that
 `s_axis_tready`, `m_axis_tvalid`, `pl_tx_valid`, `pl_rx_credit`, `pready`,
-`pslverr`, `irq` and `fault` are known and low through reset and after it,
-and reads `ID` (0x52534601) and `CTRL` (0x00000002) over APB. For `rsf_cal`
-(`make gls RSF_TOP=rsf_cal`) it also writes and reads calendar words before
-and after the clearing sweep.
+`pslverr`, `irq` and `fault` are known and low through reset and for 800
+cycles after it. In that time `ID` (0x52534601) and `CTRL` (0x00000002) are
+read over APB, and only those reads may raise `pready`. It then makes the endpoints 0 and 1, enables them, waits for all planes
+to come up and sends one 64-byte packet each way, which must arrive intact
+with the right source and class. For `rsf_cal` (`make gls RSF_TOP=rsf_cal`)
+the testbench writes and reads calendar words before and after the clearing
+sweep.
