@@ -13,32 +13,32 @@ module tb_gls_rsf_cal;
   localparam integer SweepCycles = 2 * RSF_CAL_WORDS + 200;
   localparam integer Words = 6;
 
-  reg                        clk;
-  reg                        rst_n;
-  reg                        csr_cal_wr_valid;
-  reg  [     RSF_CAL_AW-2:0] csr_cal_addr;
-  reg  [RSF_CAL_ENTRY_W-1:0] csr_cal_wr_data;
-  reg                        csr_cal_rd_valid;
-  wire [     RSF_TIME_W-1:0] cal_time;
-  wire [    RSF_PHASE_W-1:0] cal_phase;
-  wire [     RSF_SLOT_W-1:0] cal_slot;
-  wire                       cal_sf_start;
-  wire                       cal_locked;
-  wire                       cal_tb_loaded;
-  wire                       cal_swapped;
-  wire                       cal_bank;
-  wire                       cal_pulse_offgrid;
-  wire                       cal_pulse_missing;
-  wire [      EntryBusW-1:0] cal_entry;
-  wire                       cal_rd_ready;
-  wire [RSF_CAL_ENTRY_W-1:0] cal_rd_data;
-  wire [      RSF_CHK_W-1:0] cal_chk;
+  reg                           clk;
+  reg                           rst_n;
+  reg                           csr_cal_wr_valid;
+  reg     [     RSF_CAL_AW-2:0] csr_cal_addr;
+  reg     [RSF_CAL_ENTRY_W-1:0] csr_cal_wr_data;
+  reg                           csr_cal_rd_valid;
+  wire    [     RSF_TIME_W-1:0] cal_time;
+  wire    [    RSF_PHASE_W-1:0] cal_phase;
+  wire    [     RSF_SLOT_W-1:0] cal_slot;
+  wire                          cal_sf_start;
+  wire                          cal_locked;
+  wire                          cal_tb_loaded;
+  wire                          cal_swapped;
+  wire                          cal_bank;
+  wire                          cal_pulse_offgrid;
+  wire                          cal_pulse_missing;
+  wire    [      EntryBusW-1:0] cal_entry;
+  wire                          cal_rd_ready;
+  wire    [RSF_CAL_ENTRY_W-1:0] cal_rd_data;
+  wire    [      RSF_CHK_W-1:0] cal_chk;
 
-  reg  [     RSF_CAL_AW-2:0] word_addr     [0:Words-1];
-  reg  [RSF_CAL_ENTRY_W-1:0] word_data     [0:Words-1];
-  integer                    errors;
-  integer                    index;
-  integer                    cycle;
+  reg     [     RSF_CAL_AW-2:0] word_addr         [0:Words-1];
+  reg     [RSF_CAL_ENTRY_W-1:0] word_data         [0:Words-1];
+  integer                       errors;
+  integer                       index;
+  integer                       cycle;
 
   rsf_cal dut (
       .clk              (clk),
@@ -80,15 +80,16 @@ module tb_gls_rsf_cal;
     input [8*24-1:0] phase;
     begin
       if (^{cal_time, cal_phase, cal_slot, cal_sf_start, cal_bank, cal_entry} === 1'bx) begin
-        $display("ERROR %0s: unknown output at %0t, time %h phase %h slot %h start %b bank %b entry %h",
-                 phase, $time, cal_time, cal_phase, cal_slot, cal_sf_start, cal_bank, cal_entry);
+        $display(
+            "ERROR %0s: unknown output at %0t, time %h phase %h slot %h start %b bank %b entry %h",
+            phase, $time, cal_time, cal_phase, cal_slot, cal_sf_start, cal_bank, cal_entry);
         errors = errors + 1;
       end
       if ({cal_locked, cal_tb_loaded, cal_swapped, cal_pulse_offgrid, cal_pulse_missing,
            cal_rd_ready, cal_chk} !== {(6 + RSF_CHK_W) {1'b0}}) begin
-        $display("ERROR %0s: status outputs %b at %0t", phase,
-                 {cal_locked, cal_tb_loaded, cal_swapped, cal_pulse_offgrid, cal_pulse_missing,
-                  cal_rd_ready, cal_chk}, $time);
+        $display("ERROR %0s: status outputs %b at %0t", phase, {
+                 cal_locked, cal_tb_loaded, cal_swapped, cal_pulse_offgrid, cal_pulse_missing,
+                 cal_rd_ready, cal_chk}, $time);
         errors = errors + 1;
       end
     end
@@ -155,18 +156,18 @@ module tb_gls_rsf_cal;
 
     // accesses ahead of the sweep, then after it
     for (index = 0; index < Words; index = index + 1) begin
-      access(1'b1, word_addr[index], word_data[index]);
+      access (1'b1, word_addr[index], word_data[index]);
     end
     for (index = 0; index < Words; index = index + 1) begin
-      access(1'b0, word_addr[index], word_data[index]);
+      access (1'b0, word_addr[index], word_data[index]);
     end
     repeat (SweepCycles) @(posedge clk);
     #1 check_idle("after sweep");
     for (index = 0; index < Words; index = index + 1) begin
-      access(1'b0, word_addr[index], word_data[index]);
+      access (1'b0, word_addr[index], word_data[index]);
       word_data[index] = ~word_data[index];
-      access(1'b1, word_addr[index], word_data[index]);
-      access(1'b0, word_addr[index], word_data[index]);
+      access (1'b1, word_addr[index], word_data[index]);
+      access (1'b0, word_addr[index], word_data[index]);
     end
     repeat (2) @(posedge clk);
     #1 check_idle("at the end");
