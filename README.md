@@ -194,4 +194,6 @@ read over APB, and only those reads may raise `pready`. It then makes the endpoi
 to come up and sends one 64-byte packet each way, which must arrive intact
 with the right source and class. For `rsf_cal` (`make gls RSF_TOP=rsf_cal`)
 the testbench writes and reads calendar words before and after the clearing
-sweep.
+sweep, and for the two-port RAM wrapper (`make gls RSF_TOP=rsf_ram_2p
+RSF_FILELIST=rtl/lib.f`) it writes 64 words over both ports and both macros
+and reads them back in pairs that cross banks.
