@@ -3,8 +3,10 @@
 set -uo pipefail
 
 only="${1:-}"
+# The two builds of the whole top run side by side, so each takes half the
+# cores and together they fill the machine without doubling compiler memory.
 jobs="${JOBS:-$(nproc)}"
-build_jobs="${BUILD_JOBS:-$(nproc)}"
+build_jobs="${BUILD_JOBS:-$((($(nproc) + 1) / 2))}"
 limit="${TEST_TIMEOUT:-900}"
 build_limit="${BUILD_TIMEOUT:-1800}"
 list=dv/tests.list
