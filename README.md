@@ -175,6 +175,9 @@ balanced before layout. The results are written to `build/synth/`:
 | `<top>_timing.rpt` | Worst and total negative slack, remaining design rule violations and the worst path of each path group |
 | `<top>_area.rpt` | Yosys cell statistics per module |
 
+Buffers that the repair adds are counted under the top's own row, because
+OpenROAD places them outside the unit hierarchy.
+
 `RSF_TOP` and `RSF_FILELIST` pick a smaller design, for example
 `make synth RSF_TOP=rsf_cal` or `make synth RSF_TOP=rsf_crc8
 RSF_FILELIST=rtl/lib.f`. Note that the timing before repair is far worse and
