@@ -70,6 +70,9 @@ module tb_gls_rsf_top;
   integer                        beat;
   integer                        check_ep;
   integer                        monitor_ep;
+  reg     [               127:0] expected_data;
+  reg     [                25:0] expected_side;
+  reg     [                25:0] seen_side;
 
   genvar g_index;
   genvar p_index;
@@ -233,17 +236,22 @@ module tb_gls_rsf_top;
     if (rst_n) begin
       for (monitor_ep = 0; monitor_ep < Endpoints; monitor_ep = monitor_ep + 1) begin
         if (m_axis_tvalid[monitor_ep] === 1'b1 && !delivered[monitor_ep]) begin
-          if (m_axis_tdata[128*monitor_ep+:128] !== payload(
-                  1 - monitor_ep, beats_seen[monitor_ep]
-              ) || m_axis_tkeep[16*monitor_ep+:16] !== 16'hffff || m_axis_tlast[monitor_ep] !==
-                  (beats_seen[monitor_ep] == PacketBeats - 1) || m_axis_tid[4*monitor_ep+:4] !==
-                  1 - monitor_ep || m_axis_tdest[2*monitor_ep+:2] !== 2'd0 ||
-                  m_axis_tuser[3*monitor_ep+:3] !== 3'd0) begin
-            $display("ERROR endpoint %0d beat %0d: data %h keep %h last %b id %h dest %h user %h",
+          // sideband is tkeep, tlast, tid (the source), tdest and tuser (class 0)
+          expected_data = payload(1 - monitor_ep, beats_seen[monitor_ep]);
+          expected_side = {
+            16'hffff, beats_seen[monitor_ep] == PacketBeats - 1, 4'd1 - monitor_ep[3:0], 5'd0
+          };
+          seen_side = {
+            m_axis_tkeep[16*monitor_ep+:16],
+            m_axis_tlast[monitor_ep],
+            m_axis_tid[4*monitor_ep+:4],
+            m_axis_tdest[2*monitor_ep+:2],
+            m_axis_tuser[3*monitor_ep+:3]
+          };
+          if (m_axis_tdata[128*monitor_ep+:128] !== expected_data || seen_side !== expected_side) begin
+            $display("ERROR endpoint %0d beat %0d: data %h sideband %h, expected %h and %h",
                      monitor_ep, beats_seen[monitor_ep], m_axis_tdata[128*monitor_ep+:128],
-                     m_axis_tkeep[16*monitor_ep+:16], m_axis_tlast[monitor_ep],
-                     m_axis_tid[4*monitor_ep+:4], m_axis_tdest[2*monitor_ep+:2],
-                     m_axis_tuser[3*monitor_ep+:3]);
+                     seen_side, expected_data, expected_side);
             errors = errors + 1;
           end
           if (beats_seen[monitor_ep] == PacketBeats - 1) begin
