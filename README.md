@@ -78,7 +78,7 @@ the requirements.
 | Checker classes seen in the fault status with the latent-fault input held (`top_latent`) | every class | parity, test vector, SECDED, CRC (FSM and release compare have no checksum generator) | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model | no error within 5 minutes | no error, 2,467,310 states in 199 s | `make model` |
-| Worst setup slack at the slow corner, 64 MHz, before placement | 0 ns or better | -584.9 ns | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after fanout repair on a rough placement | 0 ns or better | not measured yet on the whole design | `make synth` |
 | Synthesized size | none set | 356,161 cells, 45,315 flip-flops, 25 SRAM macros | `make synth` |
 | Scheduled cells leaving at stamp + D | exact, every cell | not measured (scheduled class not built) | none |
 | Throughput back on three planes after a plane is killed | within two refresh periods | not measured | none |
@@ -89,12 +89,15 @@ Each line is a missed target, a failing test or a feature not built yet, with
 its reason. Tests listed in `dv/known_failures.list` run in `make test` and
 are reported there without failing it.
 
-- Timing is not met. `make synth` gives -584.9 ns of worst setup slack at the
-  slow corner before placement. Most of it comes from unbuffered nets with
+- Timing is not met. Without fanout repair, synthesis gave -584.9 ns of worst
+  setup slack at the slow corner. Most of it comes from unbuffered nets with
   thousands of loads (`restart_peer` in rsf_crd, the window scan in rsf_rob,
   the receive buffer read in rsf_spr), and the path from the rsf_crd sync
   pulse through rsf_rob to the rsf_spr output stage crosses three units in one
   cycle. The fixes are register stages and replicated selects in those units.
+  `make synth` now times the netlist after fanout repair, but it has not been
+  run on the whole design yet. The last whole-design synthesis of these units
+  stopped in ABC on rsf_crd.
 - The synthesized design has 356,161 cells, far above the 40,000 cells that
   the layout flow takes whole, and rsf_crd and rsf_rob are much larger than
   their jobs need. `make pnr` has not been run.
@@ -112,7 +115,12 @@ are reported there without failing it.
   the planes. A real loss therefore holds its window for about 10,000 cycles,
   and the recovery target after a plane is killed (two refresh periods) is
   not measured and is likely missed.
-- The gate-level reset run in Icarus has not been done.
+- `make gls` has been run on rsf_cal and on the two-port RAM wrapper only.
+  The two-endpoint testbench passes on the RTL in Verilator, but in Icarus the
+  RTL raises an unknown `fault` a few cycles after reset, because the
+  received-cell parity register of rsf_crd_msg loads unknown payload bits in
+  every cycle. The whole-design gate-level run is expected to fail the same way
+  until that register loads only valid cells.
 - Flip-flops of the data path (ingress skid and assembly buffers, plane
   receive and transmit buffers, output registers) carry no parity, so a flip
   there is not detected. The fault campaign covers the parity registers and
@@ -127,9 +135,9 @@ are reported there without failing it.
 - Only the primitive library and rsf_rob have their share of deliberate test
   bugs drawn (8 of the 30 rows). The other units follow when their own tests
   pass.
-- The bank-select registers of the macro branch of the RAM wrappers have no
-  reset, and two `always` blocks in rsf_spr share one integer loop variable,
-  which synthesis reports as conflicting drivers before it removes them.
+- Two `always` blocks in rsf_spr_sel share one integer loop variable. `make
+  elab` reports it as a multiply driven net (32 warnings on `u_spr.u_sel.v`)
+  and fails until the variable is split.
 
 The last full run of `make test` gave 34 passed and 1 failed, the failure
 being `top_dead_peer`, which is listed in `dv/known_failures.list`. The last
