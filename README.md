@@ -115,12 +115,12 @@ are reported there without failing it.
   the planes. A real loss therefore holds its window for about 10,000 cycles,
   and the recovery target after a plane is killed (two refresh periods) is
   not measured and is likely missed.
-- `make gls` has been run on rsf_cal and on the two-port RAM wrapper only.
-  The two-endpoint testbench passes on the RTL in Verilator, but in Icarus the
-  RTL raises an unknown `fault` a few cycles after reset, because the
-  received-cell parity register of rsf_crd_msg loads unknown payload bits in
-  every cycle. The whole-design gate-level run is expected to fail the same way
-  until that register loads only valid cells.
+- `make gls` has been run on rsf_cal and on the two-port RAM wrapper only. The
+  two-endpoint testbench passes on the RTL in Verilator, but in Icarus the RTL
+  raises an unknown `fault` a few cycles after reset, because the received-
+  cell parity register of rsf_crd_msg loads unknown source and payload bits in
+  every cycle. The whole-design gate-level run is expected to fail the same
+  way until that register loads only valid cells.
 - Flip-flops of the data path (ingress skid and assembly buffers, plane
   receive and transmit buffers, output registers) carry no parity, so a flip
   there is not detected. The fault campaign covers the parity registers and
