@@ -117,10 +117,10 @@ are reported there without failing it.
   not measured and is likely missed.
 - `make gls` has been run on rsf_cal and on the two-port RAM wrapper only. The
   two-endpoint testbench passes on the RTL in Verilator, but in Icarus the RTL
-  raises an unknown `fault` a few cycles after reset, because the received-
-  cell parity register of rsf_crd_msg loads unknown source and payload bits in
-  every cycle. The whole-design gate-level run is expected to fail the same
-  way until that register loads only valid cells.
+  raises an unknown `fault` a few cycles after reset, because the
+  received-cell parity register of rsf_crd_msg loads unknown source and
+  payload bits in every cycle. The whole-design gate-level run is expected to
+  fail the same way until that register loads only valid cells.
 - Flip-flops of the data path (ingress skid and assembly buffers, plane
   receive and transmit buffers, output registers) carry no parity, so a flip
   there is not detected. The fault campaign covers the parity registers and
