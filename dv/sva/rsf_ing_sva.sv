@@ -54,7 +54,9 @@ module rsf_ing_sva (
     input logic         beat_valid,
     input logic         beat_sched,
     input logic         beat_hold,
-    input logic         beat_fire
+    input logic         beat_fire,
+    input logic [  1:0] take_q,
+    input logic [  1:0] take_data_q
 );
 
   localparam int NumVoq = 64;
@@ -114,6 +116,10 @@ module rsf_ing_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && beat_sched && !beat_hold |-> ##[0:SchedWait] (beat_fire || beat_hold))
   else $error("rsf_ing scheduled beat held for more than %0d cycles", SchedWait);
+
+  a_take_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) take_data_q == take_q)
+  else $error("rsf_ing the two take indices disagree");
 
   // one user per RAM port
   a_link_write_port :
@@ -393,5 +399,7 @@ bind rsf_ing rsf_ing_sva u_ing_sva (
     .beat_valid            (u_rx.beat_valid),
     .beat_sched            (u_rx.sched),
     .beat_hold             (u_rx.hold),
-    .beat_fire             (u_rx.fire)
+    .beat_fire             (u_rx.fire),
+    .take_q                (u_rx.take_q),
+    .take_data_q           (u_rx.take_data_q)
 );

@@ -519,7 +519,23 @@ module rsf_ing_rx (
     end
   endgenerate
 
-  // Oldest full buffer
+  // Oldest full buffer. The 512-bit data mux has its own copy of the take
+  // index, which keeps its large fanout off the write-stage control path.
+  wire [BufW-1:0] take_data_q;
+  wire take_data_err;
+
+  rsf_preg #(
+      .WIDTH(BufW)
+  ) u_take_data (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (pkt_d[PktTakeLo+:BufW]),
+      .q    (take_data_q),
+      .err  (take_data_err)
+  );
+
   wire [EntW-1:0] ent_head;
 
   assign ent_head   = ent_bus[take_q*EntW+:EntW];
@@ -532,8 +548,8 @@ module rsf_ing_rx (
   assign ent_voq    = ent_head[EntVoqLo+:RSF_VOQ_W];
   assign ent_bytes  = ent_head[EntBytesLo+:RSF_SIZE_W];
   assign ent_sched  = ent_head[EntSched];
-  assign ent_data   = data_bus[take_q*RSF_CELL_BITS+:RSF_CELL_BITS];
+  assign ent_data   = data_bus[take_data_q*RSF_CELL_BITS+:RSF_CELL_BITS];
 
-  assign err        = pkt_err | full_err | skid_err | (|ent_err);
+  assign err        = pkt_err | full_err | skid_err | take_data_err | (|ent_err);
 
 endmodule
