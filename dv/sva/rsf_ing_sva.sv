@@ -56,7 +56,7 @@ module rsf_ing_sva (
     input logic         beat_hold,
     input logic         beat_fire,
     input logic [  1:0] take_q,
-    input logic [  1:0] take_data_q
+    input logic [  2:0] take_onehot_q
 );
 
   localparam int NumVoq = 64;
@@ -118,7 +118,7 @@ module rsf_ing_sva (
   else $error("rsf_ing scheduled beat held for more than %0d cycles", SchedWait);
 
   a_take_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) take_data_q == take_q)
+  assert property (@(posedge clk) disable iff (!rst_n) take_onehot_q == 3'b001 << take_q)
   else $error("rsf_ing the two take indices disagree");
 
   // one user per RAM port
@@ -401,5 +401,5 @@ bind rsf_ing rsf_ing_sva u_ing_sva (
     .beat_hold             (u_rx.hold),
     .beat_fire             (u_rx.fire),
     .take_q                (u_rx.take_q),
-    .take_data_q           (u_rx.take_data_q)
+    .take_onehot_q         (u_rx.take_onehot_q)
 );

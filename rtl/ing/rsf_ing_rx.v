@@ -519,22 +519,40 @@ module rsf_ing_rx (
     end
   endgenerate
 
-  // Oldest full buffer. The 512-bit data mux has its own copy of the take
-  // index, which keeps its large fanout off the write-stage control path.
-  wire [BufW-1:0] take_data_q;
-  wire take_data_err;
+  // Oldest full buffer. The 512-bit data mux takes a one-hot copy of the
+  // take index, which keeps its large fanout off the write-stage control path.
+  reg [NumBufs-1:0] take_onehot_d;
+  wire [NumBufs-1:0] take_onehot_q;
+  wire take_onehot_err;
+  reg [RSF_CELL_BITS-1:0] data_taken;
+  integer t;
+
+  always @* begin
+    for (t = 0; t < NumBufs; t = t + 1) begin
+      take_onehot_d[t] = pkt_d[PktTakeLo+:BufW] == t[BufW-1:0];
+    end
+  end
 
   rsf_preg #(
-      .WIDTH(BufW)
-  ) u_take_data (
+      .WIDTH      (NumBufs),
+      .RESET_VALUE({{(NumBufs - 1) {1'b0}}, 1'b1})
+  ) u_take_onehot (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (pkt_d[PktTakeLo+:BufW]),
-      .q    (take_data_q),
-      .err  (take_data_err)
+      .d    (take_onehot_d),
+      .q    (take_onehot_q),
+      .err  (take_onehot_err)
   );
+
+  always @* begin
+    data_taken = {RSF_CELL_BITS{1'b0}};
+    for (t = 0; t < NumBufs; t = t + 1) begin
+      data_taken = data_taken
+          | ({RSF_CELL_BITS{take_onehot_q[t]}} & data_bus[t*RSF_CELL_BITS+:RSF_CELL_BITS]);
+    end
+  end
 
   wire [EntW-1:0] ent_head;
 
@@ -548,8 +566,8 @@ module rsf_ing_rx (
   assign ent_voq    = ent_head[EntVoqLo+:RSF_VOQ_W];
   assign ent_bytes  = ent_head[EntBytesLo+:RSF_SIZE_W];
   assign ent_sched  = ent_head[EntSched];
-  assign ent_data   = data_bus[take_data_q*RSF_CELL_BITS+:RSF_CELL_BITS];
+  assign ent_data   = data_taken;
 
-  assign err        = pkt_err | full_err | skid_err | take_data_err | (|ent_err);
+  assign err        = pkt_err | full_err | skid_err | take_onehot_err | (|ent_err);
 
 endmodule
