@@ -271,8 +271,12 @@ module rsf_ing_voq (
     end
   endgenerate
 
-  assign pop_head = head_bus[pop_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
-  assign flush_head = head_bus[flush_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  // Pops and flush steps never meet, so they share one head read port
+  wire [RSF_VOQ_W-1:0] head_read_voq;
+
+  assign head_read_voq = pop_valid ? pop_voq : flush_voq;
+  assign pop_head = head_bus[head_read_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign flush_head = pop_head;
   assign look_head_cells = cells_bus[look_head_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
   assign look_cur_cells = cells_bus[look_cur_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
 
