@@ -365,6 +365,12 @@ reported only through the ECC2 flag and its sticky status bit. The flag is
 not in the fault mask of rsf_sm today, so it raises ``irq`` but not
 ``fault``.
 
+The ECC flags, the events and the VOQ updates leave flops. The register
+parity and FSM flags of ``ing_chk`` stay combinational on their flops, as in
+the other units, because rsf_sm registers them once more and a second flop
+would break its 2-cycle budget. ``s_axis_tready`` is combinational from the
+skid flops, the enable and ``sm_kill``, as before.
+
 Safety mechanisms
 -----------------
 
