@@ -272,9 +272,11 @@ carries even parity and is initialized while the free list is built. We use
 parity rather than SECDED here because the 1,216 bits are flops (the RAM
 wrapper keeps tables of up to 4,096 bits out of macros), a single upset is
 the fault we must catch, and a correcting decoder would sit in the same
-stage-1 path as the link RAM decoder. A parity error in a table word read by
-the pipeline is registered into the parity checker flag, which raises
-``fault``.
+stage-1 path as the link RAM decoder. The table is read every cycle, and
+every word read after the init pass is checked whether a request uses it or
+not. A parity error is registered into the parity checker flag, which raises
+``fault``. Because the init pass writes every word, a latent fault held
+during init is seen as soon as the pass ends.
 
 The pipeline takes one request per cycle, in this order of priority: a pop
 from rsf_spr, an append from the write stage, a flush step. Stage 0 reads the

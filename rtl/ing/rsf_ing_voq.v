@@ -336,7 +336,24 @@ module rsf_ing_voq (
 
   assign fwd_hit = fwd_q[FwdValid] & (fwd_q[FwdVoqLo+:RSF_VOQ_W] == s1_voq);
   assign word = fwd_hit ? fwd_q[FwdWordLo+:TabDataW] : tab_rdata[TabDataW-1:0];
-  assign tab_parity_bad = s1_valid & !fwd_hit & ^tab_rdata;
+  // Every word read after the init pass is checked, request or not, so the
+  // table checker also fires when the latent input was high during init.
+  wire read_ok_q;
+  wire read_ok_perr;
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_read_ok (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (!init),
+      .q    (read_ok_q),
+      .err  (read_ok_perr)
+  );
+
+  assign tab_parity_bad = read_ok_q & ^tab_rdata;
   assign table_bad = tab_parity_bad;
 
   rsf_preg #(
@@ -604,6 +621,6 @@ module rsf_ing_voq (
   );
 
   assign err = s1_perr | (|head_perr) | (|tail_perr) | (|cells_perr) | fwd_perr | upd_perr
-      | go_perr | sum_perr | arb_perr | cool_perr | cand_perr;
+      | go_perr | sum_perr | arb_perr | cool_perr | cand_perr | read_ok_perr;
 
 endmodule
