@@ -271,8 +271,12 @@ module rsf_ing_voq (
     end
   endgenerate
 
-  assign pop_head = head_bus[pop_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
-  assign flush_head = head_bus[flush_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  // Pops and flush steps never meet, so they share one head read port
+  wire [RSF_VOQ_W-1:0] head_read_voq;
+
+  assign head_read_voq = pop_valid ? pop_voq : flush_voq;
+  assign pop_head = head_bus[head_read_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign flush_head = pop_head;
   assign look_head_cells = cells_bus[look_head_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
   assign look_cur_cells = cells_bus[look_cur_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
 
@@ -333,7 +337,24 @@ module rsf_ing_voq (
 
   assign fwd_hit = fwd_q[FwdValid] & (fwd_q[FwdVoqLo+:RSF_VOQ_W] == s1_voq);
   assign word = fwd_hit ? fwd_q[FwdWordLo+:TabDataW] : tab_rdata[TabDataW-1:0];
-  assign tab_parity_bad = s1_valid & !fwd_hit & ^tab_rdata;
+  // Every word read after the init pass is checked, request or not, so the
+  // table checker also fires when the latent input was high during init.
+  wire read_ok_q;
+  wire read_ok_perr;
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_read_ok (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (!init),
+      .q    (read_ok_q),
+      .err  (read_ok_perr)
+  );
+
+  assign tab_parity_bad = read_ok_q & ^tab_rdata;
   assign table_bad = tab_parity_bad;
 
   rsf_preg #(
@@ -601,6 +622,6 @@ module rsf_ing_voq (
   );
 
   assign err = s1_perr | (|head_perr) | (|tail_perr) | (|cells_perr) | fwd_perr | upd_perr
-      | go_perr | sum_perr | arb_perr | cool_perr | cand_perr;
+      | go_perr | sum_perr | arb_perr | cool_perr | cand_perr | read_ok_perr;
 
 endmodule
