@@ -1,65 +1,77 @@
-// Bound checker for rsf_crd: window bound, credit space and the control offer
+// Bound checker for rsf_crd: window bound, credit space, sync and go handshakes
 module rsf_crd_sva #(
     parameter int NUM_WIN = 64,
-    parameter int NUM_VOQ = 64,
     parameter int SEQ_W   = 12,
     parameter int RES_W   = 10,
     parameter int PART_W  = 9,
+    parameter int HELD_W  = 10,
+    parameter int WIN_W   = 6,
     parameter int EP_W    = 4,
-    parameter int WIN_W   = 6
+    parameter int VOQ_W   = 6,
+    parameter int WORD_W  = 88,
+    parameter int RAM_W   = 56,
+    parameter int GO_LAT  = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     csr_enable,
-    input logic [       PART_W-1:0] csr_sched_part,
-    input logic [NUM_WIN*SEQ_W-1:0] crd_win_limit,
-    input logic [      NUM_WIN-1:0] crd_win_synced,
-    input logic [NUM_WIN*SEQ_W-1:0] rob_win_freed,
-    input logic                     crd_win_sync_valid,
-    input logic [        WIN_W-1:0] crd_win_sync_win,
-    input logic [        SEQ_W-1:0] crd_win_sync_seq,
-    input logic                     crd_ctl_valid,
-    input logic [         EP_W-1:0] crd_ctl_peer,
-    input logic                     spr_ctl_ready,
-    input logic [      NUM_VOQ-1:0] crd_voq_elig,
-    input logic                     crd_quiet,
-    input logic [        RES_W-1:0] reserved,
-    input logic [NUM_WIN*SEQ_W-1:0] win_freed
+    input logic              clk,
+    input logic              rst_n,
+    input logic              csr_enable,
+    input logic [PART_W-1:0] csr_sched_part,
+    input logic              spr_go_valid,
+    input logic              crd_go_done,
+    input logic              crd_ctl_valid,
+    input logic [  EP_W-1:0] crd_ctl_peer,
+    input logic              spr_ctl_ready,
+    input logic [      63:0] crd_voq_elig,
+    input logic              crd_quiet,
+    input logic              crd_sync_valid,
+    input logic              rob_sync_ack_valid,
+    input logic [HELD_W-1:0] rob_drain_cells,
+    input logic              ecc2_flag,
+
+    // destination pipeline
+    input logic              dst_scan,
+    input logic [ RES_W-1:0] reserved,
+    input logic              sync_busy,
+    input logic              s3_write,
+    input logic [ WIN_W-1:0] s3_idx,
+    input logic [WORD_W-1:0] s3_word,
+    input logic              s1_check,
+    input logic [       1:0] ram_double,
+    input logic [ RAM_W-1:0] grant_mem [NUM_WIN],
+
+    // queues that have no backpressure
+    input logic ing_overflow,
+    input logic rx_overflow,
+    input logic free_overflow,
+    input logic list_overflow
 );
 
   localparam int Window = 64;
   localparam int CreditCells = 512;
-  localparam int SettleCycles = 16;
 
-  logic        [RES_W-1:0] space;
   int unsigned             held_sum;
-  int unsigned             rob_sum;
+  int unsigned             space;
   logic                    part_raised_q;
-  logic        [      4:0] since_sync_q  [NUM_WIN];
+  logic                    sync_open_q;
+  logic        [      2:0] scan_tail_q;
+  logic        [SEQ_W-1:0] word_limit    [NUM_WIN];
+  logic        [SEQ_W-1:0] word_freed    [NUM_WIN];
 
-  assign space = RES_W'(CreditCells - csr_sched_part);
+  assign space = CreditCells - int'(csr_sched_part);
 
-  // Rob may report the old freed point for a few cycles after a sync, so
-  // the bound is checked on windows that have settled.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int w = 0; w < NUM_WIN; w++) since_sync_q[w] <= '0;
-    end else begin
-      for (int w = 0; w < NUM_WIN; w++) begin
-        if (crd_win_sync_valid && crd_win_sync_win == WIN_W'(w)) since_sync_q[w] <= '0;
-        else if (since_sync_q[w] != 5'(SettleCycles)) since_sync_q[w] <= since_sync_q[w] + 1'b1;
-      end
-    end
-  end
-
+  // Window words as the next read will see them: the RAM, or the word being
+  // written this cycle.
   always_comb begin
     held_sum = 0;
-    rob_sum  = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
-      held_sum += int'(SEQ_W'(crd_win_limit[w*SEQ_W+:SEQ_W] - win_freed[w*SEQ_W+:SEQ_W]));
-      if (crd_win_synced[w] && since_sync_q[w] == 5'(SettleCycles)) begin
-        rob_sum += int'(SEQ_W'(crd_win_limit[w*SEQ_W+:SEQ_W] - rob_win_freed[w*SEQ_W+:SEQ_W]));
+      if (s3_write && s3_idx == WIN_W'(w)) begin
+        word_limit[w] = s3_word[0+:SEQ_W];
+        word_freed[w] = s3_word[SEQ_W+:SEQ_W];
+      end else begin
+        word_limit[w] = grant_mem[w][0+:SEQ_W];
+        word_freed[w] = grant_mem[w][SEQ_W+:SEQ_W];
       end
+      held_sum += int'(SEQ_W'(word_limit[w] - word_freed[w]));
     end
   end
 
@@ -68,40 +80,81 @@ module rsf_crd_sva #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) part_raised_q <= 1'b0;
     else if (csr_sched_part > $past(csr_sched_part)) part_raised_q <= 1'b1;
-    else if (reserved <= space) part_raised_q <= 1'b0;
+    else if (int'(reserved) <= space) part_raised_q <= 1'b0;
   end
 
-  for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
-    a_window_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (crd_win_synced[w] && since_sync_q[w] == 5'(SettleCycles)) |->
-        (SEQ_W'(crd_win_limit[w*SEQ_W+:SEQ_W] - rob_win_freed[w*SEQ_W+:SEQ_W]) <= SEQ_W'(Window)))
-    else $error("rsf_crd window %0d: limit - freed above the window", w);
+  // Every write of a synced window keeps limit - freed within the window.
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3_write && s3_word[27]) |-> (SEQ_W'(s3_word[0+:SEQ_W] - s3_word[SEQ_W+:SEQ_W]) <= SEQ_W'(Window)))
+  else
+    $error(
+        "rsf_crd window %0d written with limit %0d freed %0d",
+        s3_idx,
+        s3_word[0+:SEQ_W],
+        s3_word[SEQ_W+:SEQ_W]
+    );
 
-    a_sync_sets_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (crd_win_sync_valid && crd_win_sync_win == WIN_W'(w)) |=>
-        (crd_win_limit[w*SEQ_W+:SEQ_W] == $past(
-        crd_win_sync_seq
-    )))
-    else $error("rsf_crd window %0d: limit not set by sync", w);
+  // The scan after reset or disable writes its last words three cycles after
+  // it ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scan_tail_q <= 3'd7;
+    else if (dst_scan) scan_tail_q <= 3'd4;
+    else if (scan_tail_q != 3'd0) scan_tail_q <= scan_tail_q - 1'b1;
   end
 
   a_reserved_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) held_sum == int'(reserved))
+  assert property (@(posedge clk) disable iff (!rst_n || scan_tail_q != 3'd0)
+      held_sum == int'(reserved))
   else $error("rsf_crd reserved space %0d differs from the window sum %0d", reserved, held_sum);
 
+  // While a sync waits for its ack, rob may already count the window's cells
+  // as draining and the old reservation is still held, so that is skipped.
   a_credit_space :
-  assert property (@(posedge clk) disable iff (!rst_n || part_raised_q) reserved <= space)
-  else $error("rsf_crd reserved space %0d above the credit space %0d", reserved, space);
+  assert property (@(posedge clk) disable iff (!rst_n || part_raised_q)
+      !sync_busy |-> (int'(reserved) + int'(rob_drain_cells) <= space))
+  else
+    $error(
+        "rsf_crd reserved %0d and draining %0d over the credit space %0d",
+        reserved,
+        rob_drain_cells,
+        space
+    );
 
-  a_credit_space_rob :
-  assert property (@(posedge clk) disable iff (!rst_n || part_raised_q) rob_sum <= int'(space))
-  else $error("rsf_crd granted space %0d beyond freed above the credit space", rob_sum);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sync_open_q <= 1'b0;
+    else if (crd_sync_valid) sync_open_q <= 1'b1;
+    else if (rob_sync_ack_valid) sync_open_q <= 1'b0;
+  end
+
+  a_one_sync :
+  assert property (@(posedge clk) disable iff (!rst_n || !csr_enable)
+      !(crd_sync_valid && sync_open_q))
+  else $error("rsf_crd second sync before rob answered the first");
+
+  a_go_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_go_done == $past(spr_go_valid, GO_LAT))
+  else $error("rsf_crd go answer not exactly %0d cycles after the request", GO_LAT);
+
+  a_ecc2_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_check && (|ram_double)) |=> ecc2_flag)
+  else $error("rsf_crd uncorrectable table word without the checker flag");
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ing_overflow || rx_overflow || free_overflow || list_overflow))
+  else
+    $error(
+        "rsf_crd queue overflow: updates %0d, control cells %0d, frees %0d, active list %0d",
+        ing_overflow,
+        rx_overflow,
+        free_overflow,
+        list_overflow
+    );
 
   a_ctl_held :
   assert property (@(posedge clk) disable iff (!rst_n || !csr_enable)
-        (crd_ctl_valid && !spr_ctl_ready) |=> (crd_ctl_valid && $stable(
+      (crd_ctl_valid && !spr_ctl_ready) |=> (crd_ctl_valid && $stable(
       crd_ctl_peer
   )))
   else $error("rsf_crd control cell dropped before spr took it");
@@ -117,17 +170,28 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .rst_n             (rst_n),
     .csr_enable        (csr_enable),
     .csr_sched_part    (csr_sched_part),
-    .crd_win_limit     (crd_win_limit),
-    .crd_win_synced    (crd_win_synced),
-    .rob_win_freed     (rob_win_freed),
-    .crd_win_sync_valid(crd_win_sync_valid),
-    .crd_win_sync_win  (crd_win_sync_win),
-    .crd_win_sync_seq  (crd_win_sync_seq),
+    .spr_go_valid      (spr_go_valid),
+    .crd_go_done       (crd_go_done),
     .crd_ctl_valid     (crd_ctl_valid),
     .crd_ctl_peer      (crd_ctl_peer),
     .spr_ctl_ready     (spr_ctl_ready),
     .crd_voq_elig      (crd_voq_elig),
     .crd_quiet         (crd_quiet),
-    .reserved          (u_dst.reserved),
-    .win_freed         (u_dst.win_freed)
+    .crd_sync_valid    (crd_sync_valid),
+    .rob_sync_ack_valid(rob_sync_ack_valid),
+    .rob_drain_cells   (rob_drain_cells),
+    .ecc2_flag         (crd_chk[5]),
+    .dst_scan          (u_dst.scan_active),
+    .reserved          (u_dst.reserved_q),
+    .sync_busy         (u_dst.sync_busy),
+    .s3_write          (u_dst.s3_write),
+    .s3_idx            (u_dst.s3_idx),
+    .s3_word           (u_dst.s3_word),
+    .s1_check          (u_dst.s1_check),
+    .ram_double        (u_dst.ram_double),
+    .grant_mem         (u_dst.u_grant_table.mem_q),
+    .ing_overflow      (ing_overflow),
+    .rx_overflow       (rx_overflow),
+    .free_overflow     (free_overflow),
+    .list_overflow     (list_overflow)
 );

@@ -1,5 +1,6 @@
 -f rtl/lib.f
 -f dv/sva/lib_sva.f
+dv/sva/rsf_crd_sva.sv
 rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_dst.v
 rtl/crd/rsf_crd_grant.v
