@@ -96,6 +96,8 @@ class crd_env;
   int freed_sent[RSF_NUM_WIN];
   int rob_epoch[RSF_NUM_WIN];
   int free_ptr;
+  int spray_min;
+  int spray_max;
   int last_rx;
   int free_gap;
   int last_free;
@@ -222,6 +224,8 @@ class crd_env;
       tx_mask_seen[p] = 15;
     end
     free_ptr = 0;
+    spray_min = 4;
+    spray_max = 18;
     last_rx = -1000;
     free_gap = 4;
     last_free = -1000;
@@ -979,7 +983,7 @@ class crd_env;
       send_update(v, 0);
     end
     spray_left--;
-    spray_next = cycle + rand_range(4, 18);
+    spray_next = cycle + rand_range(spray_min, spray_max);
     if (spray_left == 0) begin
       void'(pkts[v].pop_front());
       in_flight[v] = 0;

@@ -1,0 +1,97 @@
+// rsf_crd table words with one and two flipped bits
+module tb_crd_ecc;
+  import crd_tb_pkg::*;
+
+  // request stage layout of the two pipelines: {valid, op, index, argument}
+  localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+  localparam int SRC_ARG_W = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
+  localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
+  localparam int LIMIT = 200;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  crd_if bus (.clk(clk));
+  crd_harness harness (.bus(bus));
+
+  crd_env env;
+
+  // The word leaves the RAM in the cycle after its read, when the request is
+  // in stage 1.
+  function automatic bit dst_out(int w);
+    return harness.dut.u_dst.s1_q[DST_VALID] &&
+           int'(harness.dut.u_dst.s1_q[DST_ARG_W+:RSF_WIN_W]) == w;
+  endfunction
+
+  function automatic bit src_out(int v);
+    return harness.dut.u_src.s1_q[SRC_VALID] &&
+           int'(harness.dut.u_src.s1_q[SRC_ARG_W+:RSF_VOQ_W]) == v;
+  endfunction
+
+  // Run until the word is read, then expect the flag in one of the next two cycles
+  task automatic expect_flag(bit dst, int index, int chk, string what);
+    int seen = -1;
+    int flag = -1;
+    for (int k = 0; k < LIMIT && seen < 0; k++) begin
+      env.run(1);
+      if (dst ? dst_out(index) : src_out(index)) seen = env.cycle;
+    end
+    if (seen < 0) begin
+      env.fail($sformatf("%s: word never read", what));
+      return;
+    end
+    for (int k = 0; k < 2 && flag < 0; k++) begin
+      env.run(1);
+      if (bus.crd_chk[chk]) flag = env.cycle;
+    end
+    if (flag < 0) env.fail($sformatf("%s: no checker flag within 2 cycles of the read", what));
+    else $display("[%0d] %s flagged %0d cycle(s) after the word left the RAM", env.cycle, what, flag - seen);
+    if (chk == RSF_CHK_ECC1 && bus.crd_chk[RSF_CHK_ECC2]) env.fail($sformatf("%s: single error flagged as double", what));
+  endtask
+
+  initial begin
+    env = new(bus, "crd_ecc");
+    env.ep_id = 1;
+    env.ep_count = 2;
+    env.peer_en = 16'h0003;
+    env.class_mode = {RSF_MODE_SCHED, RSF_MODE_SCHED, RSF_MODE_BE, RSF_MODE_GC};
+    env.pkt_pct = 30;
+    env.max_len = 8;
+    env.reset_and_enable(10);
+    env.run(env.quiet_len + 2000);
+    if (!env.syn_obs[0]) env.fail("window 0 never synced");
+
+    // A single error is corrected, so the model stays in step afterwards. The
+    // window word bits are picked outside limit and freed, which the bound
+    // checker sums straight from the RAM.
+    env.ecc_expected = 1;
+    harness.dut.u_dst.u_grant_table.mem_q[0][30] ^= 1'b1;
+    expect_flag(1, 0, RSF_CHK_ECC1, "window 0, one bit");
+    harness.dut.u_src.u_table.mem_q[0][2] ^= 1'b1;
+    expect_flag(0, 0, RSF_CHK_ECC1, "VOQ 0, one bit");
+    env.run(20);
+    env.ecc_expected = 0;
+    env.run(1500);
+    if (env.pkts_sent == 0) env.fail("no packet sent");
+
+    // Two flipped bits raise the uncorrectable flag, and the rest is left to
+    // the fail-silent reaction.
+    env.ecc_expected = 1;
+    harness.dut.u_src.u_table.mem_q[3][5] ^= 1'b1;
+    harness.dut.u_src.u_table.mem_q[3][30] ^= 1'b1;
+    expect_flag(0, 3, RSF_CHK_ECC2, "VOQ 3, two bits");
+    harness.dut.u_dst.u_grant_table.mem_q[0][32] ^= 1'b1;
+    harness.dut.u_dst.u_grant_table.mem_q[0][40] ^= 1'b1;
+    expect_flag(1, 0, RSF_CHK_ECC2, "window 0, two bits");
+    if (env.ecc2_seen < 2) env.fail($sformatf("uncorrectable flag seen in %0d cycles", env.ecc2_seen));
+    env.finish();
+    $finish;
+  end
+
+  initial begin
+    #(10 * 20000);
+    $fatal(1, "watchdog timeout");
+  end
+
+endmodule
