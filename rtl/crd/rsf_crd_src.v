@@ -125,7 +125,9 @@ module rsf_crd_src (
   wire                            ing_full;
   wire [                IngW-1:0] ing_head;
   wire [           RSF_VOQ_W-1:0] ing_voq;
-  wire [                     3:0] unused_ing_count;
+  wire [                     4:0] ing_count;
+  wire                            ing_turn_q;
+  wire                            ing_first;
   wire                            ing_pop;
   wire [                     7:0] scan_q;
   reg  [                     7:0] scan_d;
@@ -231,7 +233,7 @@ module rsf_crd_src (
   wire                   tx_double;
   wire                   tx_check_q;
 
-  wire [           10:0] reg_err;
+  wire [           11:0] reg_err;
   wire                   parity_go_err;
   wire                   parity_hist_err;
   wire                   parity_elig_err;
@@ -254,11 +256,12 @@ module rsf_crd_src (
 
   genvar v;
 
-  // VOQ updates wait here while a go or a scan holds the pipeline
+  // VOQ updates wait here while a go or the scan after reset holds the
+  // pipeline. Sixteen entries cover that scan at one packet per 4 cycles.
   rsf_fifo #(
       .WIDTH(IngW + RSF_VOQ_W),
-      .DEPTH(8),
-      .CNT_W(4)
+      .DEPTH(16),
+      .CNT_W(5)
   ) u_ing_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -275,7 +278,7 @@ module rsf_crd_src (
       .rdata({ing_head, ing_voq}),
       .full(ing_full),
       .empty(ing_empty),
-      .count(unused_ing_count),
+      .count(ing_count),
       .err(reg_err[0])
   );
 
@@ -408,11 +411,27 @@ module rsf_crd_src (
       .err  (reg_err[5])
   );
 
+  // VOQ updates take turns with the grant lanes, and go first once their
+  // queue is half full because ing does not wait.
+  assign ing_first = !lane_ready || ing_turn_q || (ing_count >= 5'd8);
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_ing_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (lane_ready && !ing_empty && (take_ing || take_lane)),
+      .d    (take_lane),
+      .q    (ing_turn_q),
+      .err  (reg_err[11])
+  );
+
   // arbiter, the go first so that its answer has a fixed latency
   always @* begin
     take_go = spr_go_valid;
-    take_scan = !take_go && scan_active;
-    take_ing = !take_go && !take_scan && !ing_empty;
+    take_scan = !take_go && scan_active && (scan_init || ing_empty);
+    take_ing = !take_go && !take_scan && !ing_empty && ing_first;
     take_unsync = !take_go && !take_scan && !take_ing && unsync_q[RSF_EP_W+RSF_CLASS_W];
     take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
                    lane_ready;

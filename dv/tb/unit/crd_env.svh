@@ -97,6 +97,9 @@ class crd_env;
   int rob_epoch[RSF_NUM_WIN];
   int free_ptr;
   int spray_min;
+  bit fill_idle;
+  int fill_voq;
+  int busy_cycles;
   int spray_max;
   int last_rx;
   int free_gap;
@@ -225,6 +228,9 @@ class crd_env;
     end
     free_ptr = 0;
     spray_min = 4;
+    fill_idle = 0;
+    fill_voq = 0;
+    busy_cycles = 0;
     spray_max = 18;
     last_rx = -1000;
     free_gap = 4;
@@ -563,7 +569,7 @@ class crd_env;
 
     // window state
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
-      bit settled = cycle - win_event[w] > SETTLE && cycle - win_update[w] > SETTLE;
+      bit settled = cycle - win_event[w] > SETTLE && cycle - win_update[w] > LANE_SETTLE;
       if (settled && syn_obs[w] != win_applied[w] && exp_sync_seq[w].size() == 0)
         fail($sformatf("window %0d synced %0d, model %0d", w, syn_obs[w], win_applied[w]));
       if (syn_obs[w] && cycle - win_event[w] > 2) begin
@@ -945,6 +951,30 @@ class crd_env;
       end
     vif.rob_drain_cells = RSF_HELD_W'(drain);
     vif.sm_tv_req = (cycle % 512) == 100;
+
+    // A cycle without any request gets one that repeats what the unit
+    // already knows, a VOQ update or a free in turn, which it must take as
+    // no change.
+    if (fill_idle && !(vif.ing_voq_upd_valid || vif.spr_go_valid || vif.rob_free_valid ||
+                       vif.spr_ctl_rx_valid || vif.rob_sync_ack_valid)) begin
+      int v = fill_voq;
+      fill_voq = (fill_voq + 1) % RSF_NUM_VOQ;
+      if (fill_voq % 2 == 0) begin
+        vif.ing_voq_upd_valid = 1;
+        vif.ing_voq_upd_voq = RSF_VOQ_W'(v);
+        vif.ing_voq_upd_cells = RSF_VOQ_CNT_W'(queued_cells(v));
+        vif.ing_voq_upd_head_len = RSF_SIZE_W'(pkts[v].size() != 0 ? pkts[v][0] : 0);
+        vif.ing_voq_upd_head_new = 0;
+      end else begin
+        vif.rob_free_valid = 1;
+        vif.rob_free_win = RSF_WIN_W'(v);
+        vif.rob_free_seq = RSF_SEQ_W'(freed_sent[v]);
+        vif.rob_free_epoch = RSF_EPOCH_W'(rob_epoch[v]);
+      end
+    end
+    if (vif.ing_voq_upd_valid || vif.spr_go_valid || vif.rob_free_valid || vif.spr_ctl_rx_valid ||
+        vif.rob_sync_ack_valid)
+      busy_cycles++;
   endfunction
 
   // One go outstanding at a time, on a hinted VOQ or, with go_any, on any VOQ with a packet

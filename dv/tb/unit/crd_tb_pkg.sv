@@ -11,6 +11,8 @@ package crd_tb_pkg;
   localparam int ANN_PERIOD = 256;
   localparam int SETTLE = 16;
   localparam int ACK_MAX = 12;
+  // Request lanes wait behind frees and the other lanes of a burst of control cells.
+  localparam int LANE_SETTLE = 64;
   localparam int RX_SPACING = 4;
 
   function automatic int seq_dist(int from, int to);
