@@ -273,6 +273,8 @@ module rsf_crd_dst (
   wire [                         DeficitW-1:0] visit_deficit;
   wire                                         visit_demand;
   wire                                         visit_starve;
+  wire                                         visit_token_short;
+  wire                                         cur_demand;
   wire [                             GrantW:0] unsent_sum;
   wire [                    RSF_QUANTUM_W-1:0] quantum;
   reg                                          do_apply;
@@ -829,6 +831,7 @@ module rsf_crd_dst (
       .rst_n      (rst_n),
       .lat        (lat),
       .tv_req     (tv_req),
+      .check      (s2_valid && ((s2_op == OpVisit) || (s2_op == OpFree) || (s2_op == OpScan))),
       .visit      (visit_ok),
       .limit      (cur_limit),
       .freed      (cur_freed),
@@ -843,6 +846,8 @@ module rsf_crd_dst (
       .deficit_new(visit_deficit),
       .demand_left(visit_demand),
       .starve_see (visit_starve),
+      .token_short(visit_token_short),
+      .demand     (cur_demand),
       .tvec_err   (cmp_err[4])
   );
 
@@ -898,7 +903,7 @@ module rsf_crd_dst (
         if ((free_epoch == cur_rob_epoch) && !gain_behind && (gain <= held)) begin
           s2_new[FreedLo+:RSF_SEQ_W] = free_seq;
           res_release = gain[ResW-1:0];
-          s2_push = cur_synced;
+          s2_push = cur_synced && !cur_pend && !cur_resync && cur_demand;
           need_retry = cur_pend;
         end
       end
@@ -945,7 +950,7 @@ module rsf_crd_dst (
             s2_resync = 1'b1;
           end
         end else begin
-          s2_push = cur_synced && !cur_pend;
+          s2_push = cur_synced && !cur_pend && !cur_resync && cur_demand;
         end
       end
       default: begin
@@ -1094,7 +1099,9 @@ module rsf_crd_dst (
   assign push_win = s2_idx;
   assign visit_done = s2_valid && (s2_op == OpVisit);
   assign visit_gc = s2_gc;
-  assign visit_blocked = visit_demand && (visit_cells == {GrantW{1'b0}});
+  // A GC window short of tokens keeps its turn, so only window and space
+  // blocks let a BE window go next.
+  assign visit_blocked = visit_demand && (visit_cells == {GrantW{1'b0}}) && !visit_token_short;
   assign grant_cells = visit_cells;
   assign completion = visit_completion;
   assign starve_see = visit_starve;

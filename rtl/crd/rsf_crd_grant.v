@@ -8,6 +8,7 @@ module rsf_crd_grant (
     rst_n,
     lat,
     tv_req,
+    check,
     visit,
     limit,
     freed,
@@ -22,6 +23,8 @@ module rsf_crd_grant (
     deficit_new,
     demand_left,
     starve_see,
+    token_short,
+    demand,
     tvec_err
 );
 
@@ -45,6 +48,7 @@ module rsf_crd_grant (
   input wire rst_n;
   input wire lat;
   input wire tv_req;
+  input wire check;
   input wire visit;
   input wire [RSF_SEQ_W-1:0] limit;
   input wire [RSF_SEQ_W-1:0] freed;
@@ -59,6 +63,8 @@ module rsf_crd_grant (
   output reg [DeficitW-1:0] deficit_new;
   output wire demand_left;
   output wire starve_see;
+  output wire token_short;
+  output wire demand;
   output wire tvec_err;
 
   wire        [RSF_SEQ_W-1:0] held;
@@ -100,7 +106,7 @@ module rsf_crd_grant (
       .clk       (clk),
       .rst_n     (rst_n),
       .lat       (lat),
-      .use_valid (visit),
+      .use_valid (check),
       .a         (limit),
       .b         (freed),
       .diff      (held),
@@ -115,7 +121,7 @@ module rsf_crd_grant (
       .clk       (clk),
       .rst_n     (rst_n),
       .lat       (lat),
-      .use_valid (visit),
+      .use_valid (check),
       .a         (pkt_end),
       .b         (limit),
       .diff      (end_gap),
@@ -130,7 +136,7 @@ module rsf_crd_grant (
       .clk       (clk),
       .rst_n     (rst_n),
       .lat       (lat),
-      .use_valid (visit),
+      .use_valid (check),
       .a         (qend),
       .b         (limit),
       .diff      (queue_gap),
@@ -198,6 +204,8 @@ module rsf_crd_grant (
   assign demand_left = need_completion ?
       (!completion_ok || (need_extra && (queue_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, grant_cells}))) :
       (need_extra && (queue_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, grant_cells}));
+  assign token_short = blocked_token;
+  assign demand = need_completion || need_extra;
   assign starve_see = visit && need_completion && !completion_ok && !blocked_window &&
                       blocked_space;
 

@@ -1,0 +1,2 @@
+-f dv/tb/unit/crd.f
+dv/unit/crd_all_windows/tb_crd_all_windows.sv
