@@ -273,3 +273,203 @@ Memories
 Each wrapper has a behavioral model for simulation and, with
 ``RSF_SRAM_MACROS`` defined, a tiling of IHP SG13G2 SRAM macros for
 synthesis.
+
+Credit unit
+-----------
+
+rsf_crd keeps the state of both roles in small tables, one word per flow on
+the source side and one per window on the destination side, and serves each
+side with its own pipeline that handles one entry per cycle. Only a bit or
+two per entry live in flops, where an arbiter or a hint output needs them for
+every entry at once: the eligible hint and the fresh-head bit of each VOQ,
+and for each window whether it sits in the scheduler's active list or waits
+for a sync retry. The message block sits between the two pipelines and
+rsf_spr. It queues the lanes of received control cells for both pipelines
+and builds outgoing cells from two lane tables that the pipelines keep up to
+date.
+
+Tables
+~~~~~~
+
+Every table is an ``rsf_ram_2p`` of 64 words with a Hsiao SECDED check byte
+per word. A pipeline reads on port A and writes on port B, and a lane table is
+written by its pipeline on port A and read by the message block on port B.
+We chose SECDED rather than parity because a word holds sequence numbers and
+credit that must not be lost to a single upset, and because a parity bit
+would miss the double-bit errors that have to raise ``fault``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Table
+     - Data bits
+     - Fields, low bits first
+   * - Flow (source)
+     - 47
+     - ``limit``, ``next_seq``, epoch, synced, backlog, head length, head
+       scheduled
+   * - Window grant (destination)
+     - 48
+     - ``limit``, ``freed``, applied epoch, synced, deficit (signed, 10 bits),
+       rob epoch, cells granted since the last queued control cell (3 bits),
+       resync, resync epoch
+   * - Window request (destination)
+     - 40
+     - ``next_seq``, queue end, ``pkt_end``, sync parked, parked epoch
+   * - Request lanes
+     - 41
+     - credit class, sync, epoch, backlog, ``next_seq``, ``pkt_end``
+   * - Grant lanes
+     - 17
+     - valid, resync, epoch, ``limit``
+
+The two window tables share one address and are read and written together,
+so the destination pipeline sees one 88-bit word. The rob epoch is our own
+count of the syncs sent to rob for the window. It is what ``crd_sync_epoch``
+carries and what a free must match, and it is not the protocol epoch that the
+source chooses.
+
+After reset, and again when the endpoint is disabled, a scan walks all 64
+entries of both pipelines. After reset it writes zero words and no word is
+checked until it is done. After a disable it unsyncs every entry and keeps
+the VOQ fields. The scan takes 64 cycles and VOQ updates wait for it in a
+16-entry queue.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - s0
+     - The arbiter's pick is registered and its index goes to the RAM read
+       port.
+   * - s1
+     - The word leaves the RAM. SECDED decodes it straight into the flag
+       flops (``crd_chk`` ECC1 and ECC2 one cycle later) and into the word
+       register, corrected.
+   * - s2
+     - The word is replaced by the newest of the three words still in s3 or
+       just written, if one has the same index, and the new word is
+       computed. Credit accounting, syncs, triggers and the go answer are
+       registered here.
+   * - s3
+     - The new word is encoded and written, its lane goes to the lane table,
+       and the window update to rob leaves from these flops.
+
+A request therefore always sees the result of the request before it, even on
+the same entry in the next cycle, and a go is answered exactly four cycles
+after ``spr_go_valid``. The sequence comparisons of s2 and s3 go through
+``rsf_seqcmp_chk``.
+
+.. list-table:: Requests of the source pipeline, in priority order
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Request
+     - Work on the flow word
+   * - Packet go
+     - Start the head packet if the flow is synced, its head is fresh and
+       ``limit - next_seq`` covers it, and advance ``next_seq`` by its length
+   * - Scan after reset
+     - Write a zero word
+   * - VOQ update
+     - Record backlog and head, set the fresh bit on ``head_new``. Takes turns
+       with grant lanes, and goes first once 8 updates wait.
+   * - Scan after disable
+     - Unsync the flow
+   * - Peer restart or loss
+     - Unsync the flow and advance its epoch, four flows per peer
+   * - Grant lane
+     - Apply a grant or resync of the flow's epoch
+   * - Refresh
+     - Rewrite the word, its lane and its eligible hint, one flow per idle
+       cycle
+
+.. list-table:: Requests of the destination pipeline, in priority order
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Request
+     - Work on the window word
+   * - Scan
+     - Zero the word after reset, or unsync it after a disable
+   * - Free
+     - Advance ``freed`` if the rob epoch matches. Takes turns with request
+       lanes from a 4-entry queue, and goes first once 3 wait.
+   * - Sync retry
+     - Apply a parked sync, or hand an unsynced window's reservation back to
+       rob, once no sync is outstanding
+   * - Peer restart or loss
+     - Unsync the window, four windows per peer
+   * - Request lane
+     - Apply the rules of the interface specification, "Sync epochs"
+   * - Reclaim scan
+     - Resync idle windows, one per cycle over all 64
+   * - Scheduler visit
+     - Make at most one grant
+   * - Refresh
+     - Rewrite the word and its lane, and put a window with demand back in
+       the active list
+
+Accesses per cycle
+~~~~~~~~~~~~~~~~~~
+
+The planes bring at most four cells per 18 cycles into the endpoint, control
+and data together. A control cell asks each pipeline for up to four lanes
+and a data cell causes at most one free later on, so the destination table is
+asked for at most 16 requests per 18 cycles, and scheduler visits, retries
+and scans use the cycles that are left. The source table also serves VOQ
+updates (at most two per packet, so about one per 4 cycles at the host rate
+with one-cell packets) and goes (at most one per 5 cycles). Its worst case is
+therefore above one request per cycle, about 1.3, when the planes carry
+nothing but control cells while the host sends one-cell packets. The queues
+ride out bursts of that, and the bound checker flags any overflow. If that
+load has to be met for long, the source table should be split into the
+credit fields (limit, ``next_seq``, epoch, synced) and the VOQ fields, which
+VOQ updates could then write without a read.
+
+Grant scheduler
+~~~~~~~~~~~~~~~
+
+Windows with demand wait in one of two FIFOs of window indices, GC before BE,
+and a flag per window keeps each window in at most one of them. A window is
+put in when a request lane changes its demand, when a sync or a free leaves
+it with demand, and by the refresh scan. A visit that leaves demand puts the
+window back at the tail, so a window that is blocked by its window bound or
+by credit space goes round and round. After such a blocked GC visit one BE
+window is visited, so a stuck GC window cannot stop the BE tier, while a GC
+window short of tokens keeps its place ahead of BE. The grant decision itself
+is ``rsf_crd_grant``, with the rules of the interface specification.
+
+The reserved space is one register, changed only in s2: a grant adds to it,
+and a free, a sync or a drop takes the window's ``limit - freed`` out. A sync
+moves the old reservation into a hold register that stays charged until rob
+answers, and ``rob_drain_cells`` takes over from there. The space left for a
+grant is ``512 - SCHED_PART`` less the reserved space, the hold and the
+draining cells.
+
+Message block
+~~~~~~~~~~~~~
+
+A received control cell is checked against the newest control sequence of
+its peer, and an accepted one is reported as a peer mask update and put in a
+4-cell lane queue. A cell leaves the queue when both pipelines have taken its
+valid lanes, at one lane per cycle each. Outgoing cells are one pending bit
+per peer, picked round robin once 32 cycles have passed since that peer's
+last cell. The picked peer's four lanes are read from both lane tables in
+four cycles, and the cell is offered to rsf_spr until it takes it.
+
+The per-peer state is a small set of flops: the newest control sequence, the
+known and restarting bits, the receive mask, a 3-bit silence count, a 4-bit
+hold-off count and a 6-bit spacing count. The silence and hold-off counts
+advance on shared ticks (every ``REFRESH - 63`` cycles and every sixteenth of
+``QUIET``), so there is one wide timer for all peers instead of one per peer.
+A peer is lost after six silent refresh ticks. After a change between normal
+cells and announcements from a peer, cells of the other kind are dropped
+until nine hold-off ticks have passed, which is at least half and at most
+9/16 of ``QUIET``.

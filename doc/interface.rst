@@ -430,14 +430,16 @@ Grant scheduler
 #. Grants are paced by a token bucket that gains ``DRAIN_RATE`` tokens per
    1,024 cycles, holds at most 64 and spends 4 per grant unit.
 
-The grant scheduler reads and writes the state of a window in one cycle, so
-two grants for one window never overlap.
+Every visit reads the window's word, decides and writes it back in one pass
+of the window pipeline, and a later request for the same window sees that
+result, so two grants for one window never overlap.
 
-A control cell to a peer is queued when a completion grant is made, when a
-window's limit has moved 8 or more cells since it was last sent, when a
-source's head packet becomes stuck or its backlog leaves zero, when a sync,
-resync or reclaim is pending, and at least once per ``REFRESH`` cycles for
-every enabled peer. Control cells to one peer are at least 32 cycles apart and
+A control cell to a peer is queued when a completion grant is made, when 8 or
+more cells have been granted to one of its windows since the last cell was
+queued for it, when a source's head packet becomes stuck or its backlog
+leaves zero, when a sync, resync or reclaim is applied, when this endpoint's
+receive or transmit mask changes, and at least once per ``REFRESH`` cycles
+for every enabled peer. Control cells to one peer are at least 32 cycles apart and
 rotate over the planes in both endpoints' receive masks, one plane after
 another.
 
@@ -473,8 +475,8 @@ next_seq``, records the epoch, marks the window synced and queues a grant
 that echoes the epoch. When the window is synced and the request's
 ``next_seq`` lies inside ``[freed, limit]``, the sync is deferred instead. The
 window keeps accepting cells, its gap timeout uses the request's ``next_seq``,
-and the sync is applied at most two cycles after ``freed`` reaches that
-``next_seq``, so no cell in flight is lost.
+and the sync is applied once ``freed`` has reached that ``next_seq`` and rob
+has answered every sync sent before it, so no cell in flight is lost.
 
 A source that receives ``gnt_resync`` with its current epoch while synced
 finishes the packet in progress, sets ``limit = next_seq``, advances its
@@ -517,11 +519,15 @@ guarantee if every copy on every plane is lost.
 Peer loss
 ---------
 
-A peer is lost when no control cell from it has been accepted for four
-``REFRESH`` periods. While a peer is lost, every credit packet queued for it
-is dropped whole, as is every credit packet for it that completes at
-ingress (``ING_FLUSH``). Its windows and flows are unsynced, which returns
-their reserved space. A packet for a lost peer never holds
+A peer is lost when no control cell from it has been accepted for six
+refresh ticks. The tick comes every ``REFRESH - 63`` cycles, so with
+``REFRESH`` of 320 or more a peer is lost after at least four and at most six
+``REFRESH`` periods of silence. While a peer is lost, every credit packet
+queued for it is dropped whole, as is every credit packet for it that
+completes at ingress (``ING_FLUSH``). Its windows and flows are unsynced once,
+when the loss starts. A window that still holds a reservation then sends rob
+a sync to its own ``limit`` under a new rob epoch, so rob drops and drains
+what it holds and the reservation is returned when rob answers. A packet for a lost peer never holds
 ``s_axis_tready``. The peer stops being lost when a control cell from it is
 accepted.
 
@@ -1206,6 +1212,12 @@ Requests that meet
      - The cell is accepted and nothing is skipped
    * - Grant received and a credit cell sent on one flow
      - Both apply
+   * - Packet go and a grant or VOQ update for the same flow
+     - The go is served first and answered exactly ``RSF_GO_LAT`` cycles
+       later. The grant or update then sees the advanced ``next_seq``.
+   * - Free from rob and a request lane for the same window
+     - They take turns in the window pipeline, the free first once its queue
+       is three deep. Each sees the other's result.
    * - Realignment and a release countdown reaching zero
      - The countdown is reloaded from the new timebase first
    * - Fault kill and a cell on the wire
@@ -1418,10 +1430,10 @@ by at most seven later control cells to the same peer (32-cycle spacing,
 Grant scheduler
 ---------------
 
-The grant scheduler needs no model of its own. In ``rsf_crd_sched`` the only
-register between the pick and the decision holds the index of the picked
-window. The window's state is read from its flops in the cycle after the pick
-and written back at the end of that same cycle, together with the
-reserved-space sum, so the next visit always sees the result of the previous
-one. A sync applied to the same window in that cycle wins and the visit is
-dropped, and the freed sweep skips the window the scheduler is visiting.
+The grant scheduler needs no model of its own. A visit is one request in the
+window pipeline of ``rsf_crd_dst``, like a request lane or a free. The
+pipeline computes one window per cycle from the word it read, with the three
+words still on their way into the table forwarded over it, and updates the
+reserved-space sum in the same stage. So every request, a visit included,
+sees the result of every earlier one, and the ``a_reserved_sum`` assertion
+checks the sum against the table in every cycle.

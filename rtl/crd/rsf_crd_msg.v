@@ -76,7 +76,7 @@ module rsf_crd_msg (
   localparam integer GapW = 6;
   localparam [GapW-1:0] MinGap = 6'd32;
   localparam [RSF_TMO_W-1:0] RefreshMargin = 64;
-  localparam [2:0] LostTicks = 3'd5;
+  localparam [2:0] LostTicks = 3'd6;
   localparam [3:0] HoldTicks = 4'd9;
 
   localparam [RSF_FSM_W-1:0] TxIdle = RSF_FSM_S1;
@@ -303,7 +303,7 @@ module rsf_crd_msg (
       if (refresh_tick && (silent_q[k*3+:3] != LostTicks)) begin
         silent_d[k*3+:3] = silent_q[k*3+:3] + 1'b1;
       end
-      // A peer silent for four refresh periods is lost, and its windows
+      // A peer silent for six refresh ticks is lost, and its windows
       // and flows are unsynced once.
       if (run && peer_enabled[k] && !lost_q[k] && (silent_q[k*3+:3] == LostTicks)) begin
         lost_d[k]   = 1'b1;

@@ -2,7 +2,8 @@
 // Reads return data in the next cycle and hold until the next read on that
 // port. A read and a write of the same address in one cycle return the old
 // word. Writes of one address on both ports in one cycle are illegal.
-// RSF_SRAM_MACROS maps 2048x32 onto two IHP SG13G2 1024x32 two-port macros.
+// RSF_SRAM_MACROS maps 2048x32 onto two IHP SG13G2 1024x32 two-port macros,
+// and 64-word tables onto 64x32 two-port macros.
 module rsf_ram_2p #(
     parameter integer DEPTH  = 2048,
     parameter integer WIDTH  = 32,
@@ -121,6 +122,38 @@ module rsf_ram_2p #(
       end
       assign a_rdata = a_bank_rdata[a_bank_q];
       assign b_rdata = b_bank_rdata[b_bank_q];
+    end else if (DEPTH == 64) begin : g_64
+      // Small tables take 64x32 two-port macros side by side, the top one
+      // padded with zeros.
+      localparam integer TILES = (WIDTH + 31) / 32;
+      wire [TILES*32-1:0] a_wide_wdata;
+      wire [TILES*32-1:0] b_wide_wdata;
+      wire [TILES*32-1:0] a_wide_rdata;
+      wire [TILES*32-1:0] b_wide_rdata;
+      assign a_wide_wdata = {{(TILES * 32 - WIDTH) {1'b0}}, a_wdata};
+      assign b_wide_wdata = {{(TILES * 32 - WIDTH) {1'b0}}, b_wdata};
+      for (bank = 0; bank < TILES; bank = bank + 1) begin : g_tile
+        RM_IHPSG13_2P_64x32_c2 u_macro (
+            .A_CLK (clk),
+            .A_MEN (a_en),
+            .A_WEN (a_write_en),
+            .A_REN (a_read_en),
+            .A_ADDR(a_addr),
+            .A_DIN (a_wide_wdata[bank*32+:32]),
+            .A_DLY (1'b1),
+            .A_DOUT(a_wide_rdata[bank*32+:32]),
+            .B_CLK (clk),
+            .B_MEN (b_en),
+            .B_WEN (b_write_en),
+            .B_REN (b_read_en),
+            .B_ADDR(b_addr),
+            .B_DIN (b_wide_wdata[bank*32+:32]),
+            .B_DLY (1'b1),
+            .B_DOUT(b_wide_rdata[bank*32+:32])
+        );
+      end
+      assign a_rdata = a_wide_rdata[WIDTH-1:0];
+      assign b_rdata = b_wide_rdata[WIDTH-1:0];
     end else begin : g_no_mapping
       rsf_ram_2p_size_has_no_macro_mapping u_error ();
     end
