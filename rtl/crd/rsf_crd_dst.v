@@ -184,7 +184,8 @@ module rsf_crd_dst (
   reg  [                      RSF_CLASS_W-1:0] lane_pick;
   wire [                        RSF_WIN_W+1:0] reclaim_q;
   reg  [                        RSF_WIN_W+1:0] reclaim_d;
-  wire [                        RSF_WIN_W-1:0] refresh_q;
+  wire [                        RSF_WIN_W+1:0] refresh_q;
+  reg                                          idle_slot;
   wire [                      RSF_NUM_WIN-1:0] needvisit_q;
   reg  [                      RSF_NUM_WIN-1:0] needvisit_d;
   wire [                        RSF_WIN_W-1:0] retry_idx;
@@ -563,8 +564,9 @@ module rsf_crd_dst (
                    reclaim_q[RSF_WIN_W+1];
     take_visit   = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
                    !take_reclaim && pick_valid;
-    take_refresh = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+    idle_slot = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
                    !take_reclaim && !take_visit;
+    take_refresh = idle_slot && (refresh_q[1:0] == 2'b11);
     if (take_scan) begin
       s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
     end else if (take_free) begin
@@ -587,20 +589,22 @@ module rsf_crd_dst (
       };
     end else if (take_visit) begin
       s0_d = {1'b1, OpVisit, pick_win, {ArgW{1'b0}}};
+    end else if (take_refresh) begin
+      s0_d = {1'b1, OpScan, refresh_q[RSF_WIN_W+1:2], {ArgW{1'b0}}};
     end else begin
-      s0_d = {1'b1, OpScan, refresh_q, {ArgW{1'b0}}};
+      s0_d = {ReqStageW{1'b0}};
     end
   end
 
   assign pick_take = take_visit;
 
   rsf_preg #(
-      .WIDTH(RSF_WIN_W)
+      .WIDTH(RSF_WIN_W + 2)
   ) u_refresh (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
-      .en   (take_refresh),
+      .en   (idle_slot),
       .d    (refresh_q + 1'b1),
       .q    (refresh_q),
       .err  (reg_err[6])

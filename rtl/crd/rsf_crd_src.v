@@ -144,7 +144,8 @@ module rsf_crd_src (
   reg  [     RSF_NUM_CLASSES-1:0] lane_d;
   reg  [     RSF_NUM_CLASSES-1:0] lane_left;
   reg  [         RSF_CLASS_W-1:0] lane_pick;
-  wire [           RSF_VOQ_W-1:0] refresh_q;
+  wire [           RSF_VOQ_W+1:0] refresh_q;
+  reg                             idle_slot;
   wire                            lane_ready;
   reg                             take_go;
   reg                             take_scan;
@@ -435,7 +436,8 @@ module rsf_crd_src (
     take_unsync = !take_go && !take_scan && !take_ing && unsync_q[RSF_EP_W+RSF_CLASS_W];
     take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
                    lane_ready;
-    take_refresh = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
+    idle_slot = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
+    take_refresh = idle_slot && (refresh_q[1:0] == 2'b11);
     s0_d = {ReqStageW{1'b0}};
     if (take_go) begin
       s0_d = {1'b1, OpGo, spr_go_voq, {ArgW{1'b0}}};
@@ -449,20 +451,22 @@ module rsf_crd_src (
       s0_d = {
         1'b1, OpGrant, lane_peer, lane_pick, {(ArgW - GntW) {1'b0}}, lane_bits[lane_pick*GntW+:GntW]
       };
+    end else if (take_refresh) begin
+      s0_d = {1'b1, OpRefresh, refresh_q[RSF_VOQ_W+1:2], {ArgW{1'b0}}};
     end else begin
-      s0_d = {1'b1, OpRefresh, refresh_q, {ArgW{1'b0}}};
+      s0_d = {ReqStageW{1'b0}};
     end
   end
 
   assign ing_pop = take_ing;
 
   rsf_preg #(
-      .WIDTH(RSF_VOQ_W)
+      .WIDTH(RSF_VOQ_W + 2)
   ) u_refresh (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
-      .en   (take_refresh),
+      .en   (idle_slot),
       .d    (refresh_q + 1'b1),
       .q    (refresh_q),
       .err  (reg_err[6])

@@ -7,7 +7,9 @@ module tb_crd_ecc;
   localparam int SRC_ARG_W = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
   localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
-  localparam int LIMIT = 200;
+  localparam int DST_WORD_W = 88;
+  localparam int SRC_WORD_W = 47;
+  localparam int LIMIT = 600;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -28,6 +30,26 @@ module tb_crd_ecc;
     return harness.dut.u_src.s1_q[SRC_VALID] &&
            int'(harness.dut.u_src.s1_q[SRC_ARG_W+:RSF_VOQ_W]) == v;
   endfunction
+
+  // A word is flipped only while no request for it is in a pipeline, since a
+  // write already on its way would cover the flip before anything reads it.
+  function automatic bit dst_busy(int w);
+    return (harness.dut.u_dst.s0_q[DST_VALID] && int'(harness.dut.u_dst.s0_q[DST_ARG_W+:RSF_WIN_W]) == w) ||
+           dst_out(w) ||
+           (harness.dut.u_dst.s2_q[DST_VALID] && int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_WIN_W]) == w) ||
+           (harness.dut.u_dst.s3_q[DST_WORD_W+RSF_WIN_W] && int'(harness.dut.u_dst.s3_q[DST_WORD_W+:RSF_WIN_W]) == w);
+  endfunction
+
+  function automatic bit src_busy(int v);
+    return (harness.dut.u_src.s0_q[SRC_VALID] && int'(harness.dut.u_src.s0_q[SRC_ARG_W+:RSF_VOQ_W]) == v) ||
+           src_out(v) ||
+           (harness.dut.u_src.s2_q[SRC_VALID] && int'(harness.dut.u_src.s2_q[SRC_ARG_W+:RSF_VOQ_W]) == v) ||
+           (harness.dut.u_src.s3_q[SRC_WORD_W+RSF_VOQ_W] && int'(harness.dut.u_src.s3_q[SRC_WORD_W+:RSF_VOQ_W]) == v);
+  endfunction
+
+  task automatic wait_idle(bit dst, int index);
+    while (dst ? dst_busy(index) : src_busy(index)) env.run(1);
+  endtask
 
   // Run until the word is read, then expect the flag in one of the next two cycles
   task automatic expect_flag(bit dst, int index, int chk, string what);
@@ -66,8 +88,10 @@ module tb_crd_ecc;
     // window word bits are picked outside limit and freed, which the bound
     // checker sums straight from the RAM.
     env.ecc_expected = 1;
+    wait_idle(1, 0);
     harness.dut.u_dst.u_grant_table.mem_q[0][30] ^= 1'b1;
     expect_flag(1, 0, RSF_CHK_ECC1, "window 0, one bit");
+    wait_idle(0, 0);
     harness.dut.u_src.u_table.mem_q[0][2] ^= 1'b1;
     expect_flag(0, 0, RSF_CHK_ECC1, "VOQ 0, one bit");
     env.run(20);
@@ -78,9 +102,11 @@ module tb_crd_ecc;
     // Two flipped bits raise the uncorrectable flag, and the rest is left to
     // the fail-silent reaction.
     env.ecc_expected = 1;
+    wait_idle(0, 3);
     harness.dut.u_src.u_table.mem_q[3][5] ^= 1'b1;
     harness.dut.u_src.u_table.mem_q[3][30] ^= 1'b1;
     expect_flag(0, 3, RSF_CHK_ECC2, "VOQ 3, two bits");
+    wait_idle(1, 0);
     harness.dut.u_dst.u_grant_table.mem_q[0][32] ^= 1'b1;
     harness.dut.u_dst.u_grant_table.mem_q[0][40] ^= 1'b1;
     expect_flag(1, 0, RSF_CHK_ECC2, "window 0, two bits");
