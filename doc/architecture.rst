@@ -443,7 +443,7 @@ it with demand, and by the refresh scan. A visit that leaves demand puts the
 window back at the tail, so a window that is blocked by its window bound or
 by credit space goes round and round. After such a blocked GC visit one BE
 window is visited, so a stuck GC window cannot stop the BE tier, while a GC
-window short of tokens keeps its place ahead of BE. The grant decision itself
+window short of tokens or deficit keeps its place ahead of BE. The grant decision itself
 is ``rsf_crd_grant``, with the rules of the interface specification.
 
 The reserved space is one register, changed only in s2: a grant adds to it,

@@ -274,7 +274,7 @@ module rsf_crd_dst (
   wire [                         DeficitW-1:0] visit_deficit;
   wire                                         visit_demand;
   wire                                         visit_starve;
-  wire                                         visit_token_short;
+  wire                                         visit_room_short;
   wire                                         cur_demand;
   wire [                             GrantW:0] unsent_sum;
   wire [                    RSF_QUANTUM_W-1:0] quantum;
@@ -850,7 +850,7 @@ module rsf_crd_dst (
       .deficit_new(visit_deficit),
       .demand_left(visit_demand),
       .starve_see (visit_starve),
-      .token_short(visit_token_short),
+      .room_short (visit_room_short),
       .demand     (cur_demand),
       .tvec_err   (cmp_err[4])
   );
@@ -1103,9 +1103,9 @@ module rsf_crd_dst (
   assign push_win = s2_idx;
   assign visit_done = s2_valid && (s2_op == OpVisit);
   assign visit_gc = s2_gc;
-  // A GC window short of tokens keeps its turn, so only window and space
-  // blocks let a BE window go next.
-  assign visit_blocked = visit_demand && (visit_cells == {GrantW{1'b0}}) && !visit_token_short;
+  // Only a window or space block lets a BE window go next. A GC window short
+  // of tokens or deficit keeps its turn.
+  assign visit_blocked = visit_demand && (visit_cells == {GrantW{1'b0}}) && visit_room_short;
   assign grant_cells = visit_cells;
   assign completion = visit_completion;
   assign starve_see = visit_starve;

@@ -23,7 +23,7 @@ module rsf_crd_grant (
     deficit_new,
     demand_left,
     starve_see,
-    token_short,
+    room_short,
     demand,
     tvec_err
 );
@@ -63,7 +63,7 @@ module rsf_crd_grant (
   output reg [DeficitW-1:0] deficit_new;
   output wire demand_left;
   output wire starve_see;
-  output wire token_short;
+  output wire room_short;
   output wire demand;
   output wire tvec_err;
 
@@ -204,7 +204,7 @@ module rsf_crd_grant (
   assign demand_left = need_completion ?
       (!completion_ok || (need_extra && (queue_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, grant_cells}))) :
       (need_extra && (queue_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, grant_cells}));
-  assign token_short = blocked_token;
+  assign room_short = blocked_window || blocked_space;
   assign demand = need_completion || need_extra;
   assign starve_see = visit && need_completion && !completion_ok && !blocked_window &&
                       blocked_space;

@@ -1,8 +1,8 @@
 // Active lists, token bucket and idle reclaim timer of the grant scheduler.
 // Windows with demand wait in one of two FIFOs, guaranteed credit before
 // best effort, and a visit that leaves demand puts its window back at the
-// tail. A GC visit that could not grant lets one BE visit go next, so a
-// blocked GC window never stops the best-effort tier.
+// tail. A GC visit blocked by its window or by credit space lets one BE
+// visit go next, so a blocked GC window never stops the best-effort tier.
 module rsf_crd_sched (
     clk,
     rst_n,
