@@ -364,7 +364,8 @@ Pipeline
 A request therefore always sees the result of the request before it, even on
 the same entry in the next cycle, and a go is answered exactly four cycles
 after ``spr_go_valid``. The sequence comparisons of s2 and s3 go through
-``rsf_seqcmp_chk``.
+``rsf_seqcmp_chk``. The refresh takes only every fourth idle slot, because
+the checked comparators run their test vectors in the empty ones.
 
 .. list-table:: Requests of the source pipeline, in priority order
    :header-rows: 1
@@ -387,8 +388,8 @@ after ``spr_go_valid``. The sequence comparisons of s2 and s3 go through
    * - Grant lane
      - Apply a grant or resync of the flow's epoch
    * - Refresh
-     - Rewrite the word, its lane and its eligible hint, one flow per idle
-       cycle
+     - Rewrite the word, its lane and its eligible hint, one flow in every
+       fourth idle cycle
 
 .. list-table:: Requests of the destination pipeline, in priority order
    :header-rows: 1
@@ -414,7 +415,7 @@ after ``spr_go_valid``. The sequence comparisons of s2 and s3 go through
      - Make at most one grant
    * - Refresh
      - Rewrite the word and its lane, and put a window with demand back in
-       the active list
+       the active list, one window in every fourth idle cycle
 
 Accesses per cycle
 ~~~~~~~~~~~~~~~~~~

@@ -728,10 +728,10 @@ class crd_env;
         int span = seq_dist(freed_sent[w], lim);
         if (seq_ahead(win_end[w], lim)) begin
           int add = (seq_dist(lim, win_end[w]) + 3) / 4 * 4;
-          ready = span + add <= RSF_WINDOW && reserved + add <= credit_space();
+          ready = span + add <= RSF_WINDOW && reserved + add + FREE_LAG <= credit_space();
         end else if (seq_ahead(seq_add(win_next[w], win_backlog[w]), lim)) begin
           ready = span + RSF_GRANT_UNIT <= RSF_WINDOW
-               && credit_space() - reserved - RSF_GRANT_UNIT >= RSF_COMPL_RESERVE;
+               && credit_space() - reserved - RSF_GRANT_UNIT - FREE_LAG >= RSF_COMPL_RESERVE;
         end
       end
       if (!ready) gc_ready_since[w] = -1;

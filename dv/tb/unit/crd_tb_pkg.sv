@@ -13,6 +13,8 @@ package crd_tb_pkg;
   localparam int ACK_MAX = 12;
   // Request lanes wait behind frees and the other lanes of a burst of control cells.
   localparam int LANE_SETTLE = 64;
+  // Frees sent but still queued in the unit leave it a few cells short of the model.
+  localparam int FREE_LAG = 4;
   localparam int RX_SPACING = 4;
 
   function automatic int seq_dist(int from, int to);
