@@ -474,3 +474,38 @@ A peer is lost after six silent refresh ticks. After a change between normal
 cells and announcements from a peer, cells of the other kind are dropped
 until nine hold-off ticks have passed, which is at least half and at most
 9/16 of ``QUIET``.
+
+Size
+~~~~
+
+``make synth`` with ``RSF_TOP=rsf_crd`` and a file list of the library and
+the credit unit gives the figures below, with the tables on nine 64x32
+two-port macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Part
+     - Cells
+     - Flip-flops
+   * - rsf_crd
+     - 26,331
+     - 4,747
+   * - rsf_crd_msg
+     - 8,521
+     - 1,932
+   * - rsf_crd_dst with rsf_crd_grant (5 macros)
+     - 7,673
+     - 888
+   * - rsf_crd_src (4 macros)
+     - 5,734
+     - 983
+   * - rsf_crd_sched
+     - 4,157
+     - 917
+
+The timing report of that netlist is not yet meaningful. Its worst paths
+start at the endpoint state register and cross nets with a few hundred loads
+(``clear`` drives 306), which Yosys leaves unbuffered, so they wait for the
+buffering of the layout flow.
