@@ -361,6 +361,9 @@ Pipeline
      - The new word is encoded and written, its lane goes to the lane table,
        and the window update to rob leaves from these flops.
 
+Both pipelines take their scans, the four steps of a peer unsync and the
+lanes of the queued control cell from one shared block, ``rsf_crd_feed``.
+
 A request therefore always sees the result of the request before it, even on
 the same entry in the next cycle, and a go is answered exactly four cycles
 after ``spr_go_valid``. The sequence comparisons of s2 and s3 go through

@@ -167,21 +167,13 @@ module rsf_crd_dst (
   output wire ecc2_err;
 
   // Arbiter
-  wire [                                  7:0] scan_q;
-  reg  [                                  7:0] scan_d;
   wire                                         scan_active;
   wire                                         scan_init;
   wire [                        RSF_WIN_W-1:0] scan_idx;
-  wire                                         clear_q;
-  wire [               RSF_EP_W+RSF_CLASS_W:0] unsync_q;
-  reg  [               RSF_EP_W+RSF_CLASS_W:0] unsync_d;
-  wire [                       RSF_NUM_EP-1:0] unsync_pend_q;
-  reg  [                       RSF_NUM_EP-1:0] unsync_pend_d;
-  reg  [                         RSF_EP_W-1:0] unsync_pick;
-  wire [                  RSF_NUM_CLASSES-1:0] lane_q;
-  reg  [                  RSF_NUM_CLASSES-1:0] lane_d;
-  reg  [                  RSF_NUM_CLASSES-1:0] lane_left;
-  reg  [                      RSF_CLASS_W-1:0] lane_pick;
+  wire                                         unsync_active;
+  wire [                        RSF_WIN_W-1:0] unsync_idx;
+  wire [                  RSF_NUM_CLASSES-1:0] lane_mask;
+  wire [                      RSF_CLASS_W-1:0] lane_pick;
   wire [                        RSF_WIN_W+1:0] reclaim_q;
   reg  [                        RSF_WIN_W+1:0] reclaim_d;
   wire [                        RSF_WIN_W+1:0] refresh_q;
@@ -325,151 +317,53 @@ module rsf_crd_dst (
   wire                                         tx_check_q;
   wire [                                  1:0] tx_ecc_q;
 
-  wire [                                 17:0] reg_err;
+  wire [                                 14:0] reg_err;
   wire [                                  4:0] cmp_err;
+
+  genvar c;
 
   // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                         unused_held_behind;
-  wire [                      RSF_NUM_WIN-1:0] retry_onehot;
-  wire                                         unused_held_equal;
-  wire                                         unused_gain_equal;
-  wire [                                  3:0] unused_tv_done;
-  wire [                      63-GrantWordW:0] unused_grant_pad;
-  wire [                        63-ReqWordW:0] unused_req_pad;
-  wire [                            63-GntW:0] unused_tx_pad;
-  wire [                       GrantWordW+7:0] unused_grant_b;
-  wire [                         ReqWordW+7:0] unused_req_b;
-  wire [                             GntW+7:0] unused_lanes_a;
+  wire                   unused_held_behind;
+  wire [RSF_NUM_WIN-1:0] retry_onehot;
+  wire                   unused_held_equal;
+  wire                   unused_gain_equal;
+  wire [            3:0] unused_tv_done;
+  wire [63-GrantWordW:0] unused_grant_pad;
+  wire [  63-ReqWordW:0] unused_req_pad;
+  wire [      63-GntW:0] unused_tx_pad;
+  wire [ GrantWordW+7:0] unused_grant_b;
+  wire [   ReqWordW+7:0] unused_req_b;
+  wire [       GntW+7:0] unused_lanes_a;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // scan after reset and disable: {active, init, index}
-  assign scan_active = scan_q[7];
-  assign scan_init = scan_q[6];
-  assign scan_idx = scan_q[5:0];
-
-  rsf_preg #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_clear (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (clear),
-      .q    (clear_q),
-      .err  (reg_err[0])
+  rsf_crd_feed u_feed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (lat),
+      .clear        (clear),
+      .unsync_mask  (unsync_mask),
+      .lane_valid   (lane_valid),
+      .lane_mask    (lane_mask),
+      .take_scan    (take_scan),
+      .take_unsync  (take_unsync),
+      .take_lane    (take_lane),
+      .scan_active  (scan_active),
+      .scan_init    (scan_init),
+      .scan_idx     (scan_idx),
+      .unsync_active(unsync_active),
+      .unsync_idx   (unsync_idx),
+      .lane_ready   (lane_ready),
+      .lane_pick    (lane_pick),
+      .lane_done    (lane_done),
+      .parity_err   (reg_err[0])
   );
 
-  always @* begin
-    scan_d = scan_q;
-    if (clear && !clear_q) begin
-      scan_d = {1'b1, scan_init && scan_active, 6'd0};
-    end else if (take_scan) begin
-      scan_d[5:0] = scan_idx + 1'b1;
-      if (scan_idx == {RSF_WIN_W{1'b1}}) begin
-        scan_d[7:6] = 2'b00;
-      end
+  generate
+    for (c = 0; c < RSF_NUM_CLASSES; c = c + 1) begin : g_lane_mask
+      assign lane_mask[c] = lane_bits[c*LaneW+LaneW-1];
     end
-  end
-
-  rsf_preg #(
-      .WIDTH      (8),
-      .RESET_VALUE(8'b1100_0000)
-  ) u_scan (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (scan_d),
-      .q    (scan_q),
-      .err  (reg_err[1])
-  );
-
-  // peers to unsync, lowest index first
-  always @* begin : p_unsync_pick
-    integer k;
-    unsync_pick = {RSF_EP_W{1'b0}};
-    for (k = RSF_NUM_EP - 1; k >= 0; k = k - 1) begin
-      if (unsync_pend_q[k]) begin
-        unsync_pick = k[RSF_EP_W-1:0];
-      end
-    end
-  end
-
-  always @* begin
-    unsync_pend_d = unsync_pend_q;
-    unsync_d = unsync_q;
-    if (take_unsync) begin
-      unsync_d[RSF_CLASS_W-1:0] = unsync_q[RSF_CLASS_W-1:0] + 1'b1;
-      if (unsync_q[RSF_CLASS_W-1:0] == {RSF_CLASS_W{1'b1}}) begin
-        unsync_d[RSF_EP_W+RSF_CLASS_W] = 1'b0;
-      end
-    end else if (!unsync_q[RSF_EP_W+RSF_CLASS_W] && (|unsync_pend_q)) begin
-      unsync_d = {1'b1, unsync_pick, {RSF_CLASS_W{1'b0}}};
-      unsync_pend_d[unsync_pick] = 1'b0;
-    end
-    unsync_pend_d = unsync_pend_d | unsync_mask;
-    if (clear) begin
-      unsync_pend_d = {RSF_NUM_EP{1'b0}};
-      unsync_d = {(RSF_EP_W + RSF_CLASS_W + 1) {1'b0}};
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_EP + RSF_EP_W + RSF_CLASS_W + 1)
-  ) u_unsync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    ({unsync_pend_d, unsync_d}),
-      .q    ({unsync_pend_q, unsync_q}),
-      .err  (reg_err[2])
-  );
-
-  // request lanes of the queued control cell: {loaded, lanes left}
-  // Lanes of the queued control cell not yet taken, lowest class first. The
-  // last lane and the release of the cell go in the same cycle.
-  always @* begin : p_lane_pick
-    integer k;
-    lane_pick = {RSF_CLASS_W{1'b0}};
-    for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
-      lane_left[k] = lane_valid && lane_bits[k*LaneW+LaneW-1] && !lane_q[k];
-      if (lane_left[k]) begin
-        lane_pick = k[RSF_CLASS_W-1:0];
-      end
-    end
-  end
-
-  assign lane_ready = |lane_left;
-  assign lane_done = lane_valid &&
-      (!lane_ready || (take_lane && ((lane_left & (lane_left - 1'b1)) == {RSF_NUM_CLASSES{1'b0}})));
-
-  always @* begin : p_lane
-    integer k;
-    lane_d = lane_q;
-    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-      if (take_lane && (lane_pick == k[RSF_CLASS_W-1:0])) begin
-        lane_d[k] = 1'b1;
-      end
-    end
-    if (lane_done) begin
-      lane_d = {RSF_NUM_CLASSES{1'b0}};
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_CLASSES)
-  ) u_lane (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (lane_d),
-      .q    (lane_q),
-      .err  (reg_err[3])
-  );
+  endgenerate
 
   // reclaim scan: {active, every tier, index}
   always @* begin
@@ -496,7 +390,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    (reclaim_d),
       .q    (reclaim_q),
-      .err  (reg_err[4])
+      .err  (reg_err[1])
   );
 
   // Windows that wait for the single outstanding sync are retried one at a
@@ -513,7 +407,7 @@ module rsf_crd_dst (
       .grant    (retry_onehot),
       .grant_idx(retry_idx),
       .any      (retry_any),
-      .err      (reg_err[5])
+      .err      (reg_err[2])
   );
 
   assign retry_ready = retry_any && !sync_busy && !retry_flight_q;
@@ -535,7 +429,7 @@ module rsf_crd_dst (
       .full (free_full),
       .empty(free_empty),
       .count(free_count),
-      .err  (reg_err[16])
+      .err  (reg_err[13])
   );
 
   assign free_overflow = rob_free_valid && !clear && free_full;
@@ -550,7 +444,7 @@ module rsf_crd_dst (
       .en   (lane_ready && !free_empty && (take_free || take_lane)),
       .d    (take_lane),
       .q    (free_turn_q),
-      .err  (reg_err[17])
+      .err  (reg_err[14])
   );
 
   // arbiter
@@ -558,7 +452,7 @@ module rsf_crd_dst (
     take_scan = scan_active;
     take_free = !take_scan && !free_empty && free_first;
     take_retry = !take_scan && !take_free && retry_ready;
-    take_unsync = !take_scan && !take_free && !take_retry && unsync_q[RSF_EP_W+RSF_CLASS_W];
+    take_unsync = !take_scan && !take_free && !take_retry && unsync_active;
     take_lane = !take_scan && !take_free && !take_retry && !take_unsync && lane_ready;
     take_reclaim = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
                    reclaim_q[RSF_WIN_W+1];
@@ -580,7 +474,7 @@ module rsf_crd_dst (
     end else if (take_retry) begin
       s0_d = {1'b1, OpRetry, retry_idx, {ArgW{1'b0}}};
     end else if (take_unsync) begin
-      s0_d = {1'b1, OpUnsync, unsync_q[RSF_EP_W+RSF_CLASS_W-1:0], {ArgW{1'b0}}};
+      s0_d = {1'b1, OpUnsync, unsync_idx, {ArgW{1'b0}}};
     end else if (take_lane) begin
       s0_d = {1'b1, OpLane, lane_peer, lane_pick, lane_bits[lane_pick*LaneW+:LaneW]};
     end else if (take_reclaim) begin
@@ -607,7 +501,7 @@ module rsf_crd_dst (
       .en   (idle_slot),
       .d    (refresh_q + 1'b1),
       .q    (refresh_q),
-      .err  (reg_err[6])
+      .err  (reg_err[3])
   );
 
   // request stages
@@ -620,7 +514,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    ({s0_d, s0_q, s1_q}),
       .q    ({s0_q, s1_q, s2_q}),
-      .err  (reg_err[7])
+      .err  (reg_err[4])
   );
 
   // window tables
@@ -693,7 +587,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    ({req_fixed[ReqWordW-1:0], grant_fixed[GrantWordW-1:0]}),
       .q    (s2_word_q),
-      .err  (reg_err[8])
+      .err  (reg_err[5])
   );
 
   rsf_preg #(
@@ -705,7 +599,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    ({tx_rd_en, s1_check && (|ram_single), s1_check && (|ram_double)}),
       .q    ({tx_check_q, ecc_q}),
-      .err  (reg_err[9])
+      .err  (reg_err[6])
   );
 
   // forwarding, newest first
@@ -1021,7 +915,7 @@ module rsf_crd_dst (
         needvisit_d, !clear && (take_retry || (retry_flight_q && !(s2_valid && (s2_op == OpRetry))))
       }),
       .q({needvisit_q, retry_flight_q}),
-      .err(reg_err[10])
+      .err(reg_err[7])
   );
 
   // Reserved space is the sum of limit - freed over the windows. The old
@@ -1038,7 +932,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    (reserved_d),
       .q    (reserved_q),
-      .err  (reg_err[11])
+      .err  (reg_err[8])
   );
 
   assign sync_busy = sync_hold_q[RSF_WIN_W+ResW];
@@ -1065,7 +959,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    (sync_hold_d),
       .q    (sync_hold_q),
-      .err  (reg_err[12])
+      .err  (reg_err[9])
   );
 
   assign used = {1'b0, reserved_q} + (sync_busy ? {1'b0, sync_hold_q[ResW-1:0]} : {(ResW + 1) {1'b0}}) +
@@ -1090,7 +984,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    (sync_out_d),
       .q    (sync_out_q),
-      .err  (reg_err[13])
+      .err  (reg_err[10])
   );
 
   assign crd_sync_valid = sync_out_q[RSF_WIN_W+RSF_SEQ_W+RSF_EPOCH_W];
@@ -1122,7 +1016,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    ({s2_valid, s2_upd, s3_d, s3_q, w1_q}),
       .q    ({s3_side_q, s3_q, w1_q, w2_q}),
-      .err  (reg_err[14])
+      .err  (reg_err[11])
   );
 
   assign s3_write = s3_q[HistW-1];
@@ -1200,7 +1094,7 @@ module rsf_crd_dst (
       .en   (1'b1),
       .d    ({tx_check_q && tx_single, tx_check_q && tx_double}),
       .q    (tx_ecc_q),
-      .err  (reg_err[15])
+      .err  (reg_err[12])
   );
 
   // message trigger and resync event: {trigger, peer, resync}

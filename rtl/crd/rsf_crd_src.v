@@ -129,21 +129,13 @@ module rsf_crd_src (
   wire                            ing_turn_q;
   wire                            ing_first;
   wire                            ing_pop;
-  wire [                     7:0] scan_q;
-  reg  [                     7:0] scan_d;
   wire                            scan_active;
   wire                            scan_init;
   wire [           RSF_VOQ_W-1:0] scan_idx;
-  wire                            clear_q;
-  wire [  RSF_EP_W+RSF_CLASS_W:0] unsync_q;
-  reg  [  RSF_EP_W+RSF_CLASS_W:0] unsync_d;
-  wire [          RSF_NUM_EP-1:0] unsync_pend_q;
-  reg  [          RSF_NUM_EP-1:0] unsync_pend_d;
-  reg  [            RSF_EP_W-1:0] unsync_pick;
-  wire [     RSF_NUM_CLASSES-1:0] lane_q;
-  reg  [     RSF_NUM_CLASSES-1:0] lane_d;
-  reg  [     RSF_NUM_CLASSES-1:0] lane_left;
-  reg  [         RSF_CLASS_W-1:0] lane_pick;
+  wire                            unsync_active;
+  wire [           RSF_VOQ_W-1:0] unsync_idx;
+  wire [     RSF_NUM_CLASSES-1:0] lane_mask;
+  wire [         RSF_CLASS_W-1:0] lane_pick;
   wire [           RSF_VOQ_W+1:0] refresh_q;
   reg                             idle_slot;
   wire                            lane_ready;
@@ -234,7 +226,7 @@ module rsf_crd_src (
   wire                   tx_double;
   wire                   tx_check_q;
 
-  wire [           11:0] reg_err;
+  wire [            8:0] reg_err;
   wire                   parity_go_err;
   wire                   parity_hist_err;
   wire                   parity_elig_err;
@@ -255,6 +247,7 @@ module rsf_crd_src (
   wire [     TxRamW-1:0] unused_lanes_a;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  genvar c;
   genvar v;
 
   // VOQ updates wait here while a go or the scan after reset holds the
@@ -284,133 +277,33 @@ module rsf_crd_src (
   );
 
   assign ing_overflow = ing_voq_upd_valid && ing_full;
-  // scan: {active, init, index}
-  assign scan_active = scan_q[7];
-  assign scan_init = scan_q[6];
-  assign scan_idx = scan_q[5:0];
-
-  rsf_preg #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) u_clear (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (clear),
-      .q    (clear_q),
-      .err  (reg_err[2])
+  rsf_crd_feed u_feed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (lat),
+      .clear        (clear),
+      .unsync_mask  (unsync_mask),
+      .lane_valid   (lane_valid),
+      .lane_mask    (lane_mask),
+      .take_scan    (take_scan),
+      .take_unsync  (take_unsync),
+      .take_lane    (take_lane),
+      .scan_active  (scan_active),
+      .scan_init    (scan_init),
+      .scan_idx     (scan_idx),
+      .unsync_active(unsync_active),
+      .unsync_idx   (unsync_idx),
+      .lane_ready   (lane_ready),
+      .lane_pick    (lane_pick),
+      .lane_done    (lane_done),
+      .parity_err   (reg_err[2])
   );
 
-  always @* begin
-    scan_d = scan_q;
-    if (clear && !clear_q) begin
-      scan_d = {1'b1, scan_init && scan_active, 6'd0};
-    end else if (take_scan) begin
-      scan_d[5:0] = scan_idx + 1'b1;
-      if (scan_idx == {RSF_VOQ_W{1'b1}}) begin
-        scan_d[7:6] = 2'b00;
-      end
+  generate
+    for (c = 0; c < RSF_NUM_CLASSES; c = c + 1) begin : g_lane_mask
+      assign lane_mask[c] = lane_bits[c*GntW+GntW-1];
     end
-  end
-
-  rsf_preg #(
-      .WIDTH      (8),
-      .RESET_VALUE(8'b1100_0000)
-  ) u_scan (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (scan_d),
-      .q    (scan_q),
-      .err  (reg_err[3])
-  );
-
-  // peers to unsync, lowest index first
-  always @* begin : p_unsync_pick
-    integer k;
-    unsync_pick = {RSF_EP_W{1'b0}};
-    for (k = RSF_NUM_EP - 1; k >= 0; k = k - 1) begin
-      if (unsync_pend_q[k]) begin
-        unsync_pick = k[RSF_EP_W-1:0];
-      end
-    end
-  end
-
-  always @* begin
-    unsync_pend_d = unsync_pend_q;
-    unsync_d = unsync_q;
-    if (take_unsync) begin
-      unsync_d[RSF_CLASS_W-1:0] = unsync_q[RSF_CLASS_W-1:0] + 1'b1;
-      if (unsync_q[RSF_CLASS_W-1:0] == {RSF_CLASS_W{1'b1}}) begin
-        unsync_d[RSF_EP_W+RSF_CLASS_W] = 1'b0;
-      end
-    end else if (!unsync_q[RSF_EP_W+RSF_CLASS_W] && (|unsync_pend_q)) begin
-      unsync_d = {1'b1, unsync_pick, {RSF_CLASS_W{1'b0}}};
-      unsync_pend_d[unsync_pick] = 1'b0;
-    end
-    unsync_pend_d = unsync_pend_d | unsync_mask;
-    if (clear) begin
-      unsync_pend_d = {RSF_NUM_EP{1'b0}};
-      unsync_d = {(RSF_EP_W + RSF_CLASS_W + 1) {1'b0}};
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_EP + RSF_EP_W + RSF_CLASS_W + 1)
-  ) u_unsync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    ({unsync_pend_d, unsync_d}),
-      .q    ({unsync_pend_q, unsync_q}),
-      .err  (reg_err[4])
-  );
-
-  // grant lanes of the queued control cell: {loaded, lanes left}
-  // Lanes of the queued control cell not yet taken, lowest class first. The
-  // last lane and the release of the cell go in the same cycle.
-  always @* begin : p_lane_pick
-    integer k;
-    lane_pick = {RSF_CLASS_W{1'b0}};
-    for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
-      lane_left[k] = lane_valid && lane_bits[k*GntW+GntW-1] && !lane_q[k];
-      if (lane_left[k]) begin
-        lane_pick = k[RSF_CLASS_W-1:0];
-      end
-    end
-  end
-
-  assign lane_ready = |lane_left;
-  assign lane_done = lane_valid &&
-      (!lane_ready || (take_lane && ((lane_left & (lane_left - 1'b1)) == {RSF_NUM_CLASSES{1'b0}})));
-
-  always @* begin : p_lane
-    integer k;
-    lane_d = lane_q;
-    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
-      if (take_lane && (lane_pick == k[RSF_CLASS_W-1:0])) begin
-        lane_d[k] = 1'b1;
-      end
-    end
-    if (lane_done) begin
-      lane_d = {RSF_NUM_CLASSES{1'b0}};
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_CLASSES)
-  ) u_lane (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (lane_d),
-      .q    (lane_q),
-      .err  (reg_err[5])
-  );
+  endgenerate
 
   // VOQ updates take turns with the grant lanes, and go first once their
   // queue is half full because ing does not wait.
@@ -425,7 +318,7 @@ module rsf_crd_src (
       .en   (lane_ready && !ing_empty && (take_ing || take_lane)),
       .d    (take_lane),
       .q    (ing_turn_q),
-      .err  (reg_err[11])
+      .err  (reg_err[8])
   );
 
   // arbiter, the go first so that its answer has a fixed latency
@@ -433,7 +326,7 @@ module rsf_crd_src (
     take_go = spr_go_valid;
     take_scan = !take_go && scan_active && (scan_init || ing_empty);
     take_ing = !take_go && !take_scan && !ing_empty && ing_first;
-    take_unsync = !take_go && !take_scan && !take_ing && unsync_q[RSF_EP_W+RSF_CLASS_W];
+    take_unsync = !take_go && !take_scan && !take_ing && unsync_active;
     take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
                    lane_ready;
     idle_slot = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
@@ -446,7 +339,7 @@ module rsf_crd_src (
     end else if (take_ing) begin
       s0_d = {1'b1, OpIng, ing_voq, ing_head};
     end else if (take_unsync) begin
-      s0_d = {1'b1, OpUnsync, unsync_q[RSF_EP_W+RSF_CLASS_W-1:0], {ArgW{1'b0}}};
+      s0_d = {1'b1, OpUnsync, unsync_idx, {ArgW{1'b0}}};
     end else if (take_lane) begin
       s0_d = {
         1'b1, OpGrant, lane_peer, lane_pick, {(ArgW - GntW) {1'b0}}, lane_bits[lane_pick*GntW+:GntW]
@@ -469,7 +362,7 @@ module rsf_crd_src (
       .en   (idle_slot),
       .d    (refresh_q + 1'b1),
       .q    (refresh_q),
-      .err  (reg_err[6])
+      .err  (reg_err[3])
   );
 
   // request stages
@@ -482,7 +375,7 @@ module rsf_crd_src (
       .en   (1'b1),
       .d    ({s0_d, s0_q, s1_q}),
       .q    ({s0_q, s1_q, s2_q}),
-      .err  (reg_err[7])
+      .err  (reg_err[4])
   );
 
   // flow table
@@ -527,7 +420,7 @@ module rsf_crd_src (
       .en   (1'b1),
       .d    (ram_fixed[WordW-1:0]),
       .q    (s2_word_q),
-      .err  (reg_err[8])
+      .err  (reg_err[5])
   );
 
   rsf_preg #(
@@ -539,7 +432,7 @@ module rsf_crd_src (
       .en   (1'b1),
       .d    ({tx_rd_en, s1_check && ram_single, s1_check && ram_double}),
       .q    ({tx_check_q, ecc_q}),
-      .err  (reg_err[9])
+      .err  (reg_err[6])
   );
 
   // forwarding, newest first
@@ -692,7 +585,7 @@ module rsf_crd_src (
       .en   (1'b1),
       .d    (fresh_d),
       .q    (fresh_q),
-      .err  (reg_err[10])
+      .err  (reg_err[7])
   );
 
   // go answer: {done, ok, seq, len}

@@ -2,6 +2,7 @@
 -f dv/sva/lib_sva.f
 dv/sva/rsf_crd_sva.sv
 rtl/crd/rsf_crd.v
+rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v
 rtl/crd/rsf_crd_grant.v
 rtl/crd/rsf_crd_msg.v
