@@ -96,6 +96,11 @@ class crd_env;
   int freed_sent[RSF_NUM_WIN];
   int rob_epoch[RSF_NUM_WIN];
   int free_ptr;
+  int spray_min;
+  bit fill_idle;
+  int fill_voq;
+  int busy_cycles;
+  int spray_max;
   int last_rx;
   int free_gap;
   int last_free;
@@ -222,6 +227,11 @@ class crd_env;
       tx_mask_seen[p] = 15;
     end
     free_ptr = 0;
+    spray_min = 4;
+    fill_idle = 0;
+    fill_voq = 0;
+    busy_cycles = 0;
+    spray_max = 18;
     last_rx = -1000;
     free_gap = 4;
     last_free = -1000;
@@ -559,7 +569,7 @@ class crd_env;
 
     // window state
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
-      bit settled = cycle - win_event[w] > SETTLE && cycle - win_update[w] > SETTLE;
+      bit settled = cycle - win_event[w] > SETTLE && cycle - win_update[w] > LANE_SETTLE;
       if (settled && syn_obs[w] != win_applied[w] && exp_sync_seq[w].size() == 0)
         fail($sformatf("window %0d synced %0d, model %0d", w, syn_obs[w], win_applied[w]));
       if (syn_obs[w] && cycle - win_event[w] > 2) begin
@@ -718,10 +728,10 @@ class crd_env;
         int span = seq_dist(freed_sent[w], lim);
         if (seq_ahead(win_end[w], lim)) begin
           int add = (seq_dist(lim, win_end[w]) + 3) / 4 * 4;
-          ready = span + add <= RSF_WINDOW && reserved + add <= credit_space();
+          ready = span + add <= RSF_WINDOW && reserved + add + FREE_LAG <= credit_space();
         end else if (seq_ahead(seq_add(win_next[w], win_backlog[w]), lim)) begin
           ready = span + RSF_GRANT_UNIT <= RSF_WINDOW
-               && credit_space() - reserved - RSF_GRANT_UNIT >= RSF_COMPL_RESERVE;
+               && credit_space() - reserved - RSF_GRANT_UNIT - FREE_LAG >= RSF_COMPL_RESERVE;
         end
       end
       if (!ready) gc_ready_since[w] = -1;
@@ -941,6 +951,30 @@ class crd_env;
       end
     vif.rob_drain_cells = RSF_HELD_W'(drain);
     vif.sm_tv_req = (cycle % 512) == 100;
+
+    // A cycle without any request gets one that repeats what the unit
+    // already knows, a VOQ update or a free in turn, which it must take as
+    // no change.
+    if (fill_idle && !(vif.ing_voq_upd_valid || vif.spr_go_valid || vif.rob_free_valid ||
+                       vif.spr_ctl_rx_valid || vif.rob_sync_ack_valid)) begin
+      int v = fill_voq;
+      fill_voq = (fill_voq + 1) % RSF_NUM_VOQ;
+      if (fill_voq % 2 == 0) begin
+        vif.ing_voq_upd_valid = 1;
+        vif.ing_voq_upd_voq = RSF_VOQ_W'(v);
+        vif.ing_voq_upd_cells = RSF_VOQ_CNT_W'(queued_cells(v));
+        vif.ing_voq_upd_head_len = RSF_SIZE_W'(pkts[v].size() != 0 ? pkts[v][0] : 0);
+        vif.ing_voq_upd_head_new = 0;
+      end else begin
+        vif.rob_free_valid = 1;
+        vif.rob_free_win = RSF_WIN_W'(v);
+        vif.rob_free_seq = RSF_SEQ_W'(freed_sent[v]);
+        vif.rob_free_epoch = RSF_EPOCH_W'(rob_epoch[v]);
+      end
+    end
+    if (vif.ing_voq_upd_valid || vif.spr_go_valid || vif.rob_free_valid || vif.spr_ctl_rx_valid ||
+        vif.rob_sync_ack_valid)
+      busy_cycles++;
   endfunction
 
   // One go outstanding at a time, on a hinted VOQ or, with go_any, on any VOQ with a packet
@@ -979,7 +1013,7 @@ class crd_env;
       send_update(v, 0);
     end
     spray_left--;
-    spray_next = cycle + rand_range(4, 18);
+    spray_next = cycle + rand_range(spray_min, spray_max);
     if (spray_left == 0) begin
       void'(pkts[v].pop_front());
       in_flight[v] = 0;
