@@ -4,12 +4,14 @@
 // word. Writes of one address on both ports in one cycle are illegal.
 // RSF_SRAM_MACROS maps 2048x32 onto two IHP SG13G2 1024x32 two-port macros,
 // and 64-word tables onto 64x32 two-port macros.
+// Tables of at most 4,096 bits stay in flops, as the behavioral model.
 module rsf_ram_2p #(
     parameter integer DEPTH  = 2048,
     parameter integer WIDTH  = 32,
     parameter integer ADDR_W = 11
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              a_en,
     input  wire              a_we,
     input  wire [ADDR_W-1:0] a_addr,
@@ -70,12 +72,17 @@ module rsf_ram_2p #(
   genvar bank;
   generate
     if (DEPTH == 2048 && WIDTH == 32) begin : g_2048x32
-      always @(posedge clk) begin
-        if (a_read_en) begin
-          a_bank_q <= a_addr[BANK_ADDR_W];
-        end
-        if (b_read_en) begin
-          b_bank_q <= b_addr[BANK_ADDR_W];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          a_bank_q <= 1'b0;
+          b_bank_q <= 1'b0;
+        end else begin
+          if (a_read_en) begin
+            a_bank_q <= a_addr[BANK_ADDR_W];
+          end
+          if (b_read_en) begin
+            b_bank_q <= b_addr[BANK_ADDR_W];
+          end
         end
       end
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
@@ -154,6 +161,31 @@ module rsf_ram_2p #(
       end
       assign a_rdata = a_wide_rdata[WIDTH-1:0];
       assign b_rdata = b_wide_rdata[WIDTH-1:0];
+    end else if (DEPTH * WIDTH <= 4096) begin : g_flops
+      reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+      reg [WIDTH-1:0] a_rdata_q;
+      reg [WIDTH-1:0] b_rdata_q;
+
+      always @(posedge clk) begin
+        if (a_en && a_we) begin
+          mem_q[a_addr] <= a_wdata;
+        end
+        if (b_en && b_we) begin
+          mem_q[b_addr] <= b_wdata;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (a_en && !a_we) begin
+          a_rdata_q <= mem_q[a_addr];
+        end
+        if (b_en && !b_we) begin
+          b_rdata_q <= mem_q[b_addr];
+        end
+      end
+
+      assign a_rdata = a_rdata_q;
+      assign b_rdata = b_rdata_q;
     end else begin : g_no_mapping
       rsf_ram_2p_size_has_no_macro_mapping u_error ();
     end
