@@ -444,6 +444,7 @@ module rsf_rob (
       .hold_win            (x0_win),
       .w_pending           (w_pending_q),
       .w_win               (x0_win),
+      .w_offset            (x0_seq[OffsetW-1:0]),
       .alloc_any           (alloc_any),
       .query_valid         (query_valid),
       .query_src           (query_src),

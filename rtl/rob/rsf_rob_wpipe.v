@@ -3,8 +3,8 @@
 // step) reads its window's word from the state table and the copy of the
 // credit unit's fields, works out the new word in the third stage and writes
 // it back in the fourth. A request to a window that is still in flight takes
-// the newer word from the later stages instead of the RAM. The presence bits
-// stay in flops, one 64-bit row per window, written back with the word.
+// the newer word from the later stages instead of the RAM. The 64 presence
+// bits of a window are part of its word, and only the head bits are flops.
 module rsf_rob_wpipe (
     input  wire        clk,
     input  wire        rst_n,
@@ -36,6 +36,7 @@ module rsf_rob_wpipe (
     input  wire [ 5:0] hold_win,
     input  wire        w_pending,
     input  wire [ 5:0] w_win,
+    input  wire [ 5:0] w_offset,
     input  wire        alloc_any,
     output wire        query_valid,
     output wire [ 3:0] query_src,
@@ -94,7 +95,8 @@ module rsf_rob_wpipe (
   localparam integer BminOffLo = 52;
   localparam integer BminTsLo = 58;
   localparam integer BmaxTsLo = 82;
-  localparam integer StateW = 106;
+  localparam integer RowLo = 106;
+  localparam integer StateW = 170;
 
   // credit copy word {src_next, limit}
   localparam integer CopyW = 24;
@@ -108,137 +110,134 @@ module rsf_rob_wpipe (
   localparam [HeldW-1:0] OneHeld = 1;
 
   // Issue
-  wire                              issue_free;
-  wire                              issue_sync;
-  wire                              issue_arr;
-  wire                              issue_rel;
-  wire                              issue_scan;
-  wire                              issue_any;
-  reg  [                       2:0] issue_kind;
-  reg  [             RSF_WIN_W-1:0] issue_win;
-  wire [                  ArgW-1:0] issue_arg;
-  wire [           RSF_NUM_WIN-1:0] rel_req;
-  wire [           RSF_NUM_WIN-1:0] rel_busy;
-  wire [             RSF_WIN_W-1:0] rel_idx;
-  wire                              rel_any;
-  wire [           RSF_NUM_WIN-1:0] rel_grant_unused;
-  wire                              arb_err;
-  wire [             RSF_WIN_W-1:0] scan_q;
-  wire [                SinceW-1:0] now_q;
+  wire                   issue_free;
+  wire                   issue_sync;
+  wire                   issue_arr;
+  wire                   issue_rel;
+  wire                   issue_scan;
+  wire                   issue_any;
+  reg  [            2:0] issue_kind;
+  reg  [  RSF_WIN_W-1:0] issue_win;
+  wire [       ArgW-1:0] issue_arg;
+  wire [RSF_NUM_WIN-1:0] rel_req;
+  wire [RSF_NUM_WIN-1:0] rel_busy;
+  wire [  RSF_WIN_W-1:0] rel_idx;
+  wire                   rel_any;
+  wire [RSF_NUM_WIN-1:0] rel_grant_unused;
+  wire                   arb_err;
+  wire [  RSF_WIN_W-1:0] scan_q;
+  wire [     SinceW-1:0] now_q;
 
   // Stages
-  wire [                  CtlW-1:0] s1_ctl_q;
-  wire [                  CtlW-1:0] s2_ctl_q;
-  reg  [                  ArgW-1:0] s1_arg_q;
-  reg  [                  ArgW-1:0] s2_arg_q;
-  wire                              s1_valid;
-  wire [                       2:0] s1_kind;
-  wire [             RSF_WIN_W-1:0] s1_win;
-  wire                              s2_valid;
-  wire [                       2:0] s2_kind;
-  wire [             RSF_WIN_W-1:0] s2_win;
-  wire [                      11:0] s2_seq;
-  wire [                       2:0] s2_epoch_arg;
-  wire [                      23:0] s2_ts;
+  wire [       CtlW-1:0] s1_ctl_q;
+  wire [       CtlW-1:0] s2_ctl_q;
+  reg  [       ArgW-1:0] s1_arg_q;
+  reg  [       ArgW-1:0] s2_arg_q;
+  wire                   s1_valid;
+  wire [            2:0] s1_kind;
+  wire [  RSF_WIN_W-1:0] s1_win;
+  wire                   s2_valid;
+  wire [            2:0] s2_kind;
+  wire [  RSF_WIN_W-1:0] s2_win;
+  wire [           11:0] s2_seq;
+  wire [            2:0] s2_epoch_arg;
+  wire [           23:0] s2_ts;
 
   // Tables
-  wire [                StateW-1:0] state_rdata;
-  wire                              state_single;
-  wire                              state_double_q;
-  wire                              state_err;
-  wire [                 CopyW-1:0] copy_rdata;
-  wire                              copy_single;
-  wire                              copy_double_q;
-  wire                              copy_err;
-  wire [                 CopyW-1:0] copy_wdata;
-  wire                              copy_h1_valid;
-  wire                              copy_h2_valid;
-  wire [             RSF_WIN_W-1:0] copy_h1_win;
-  wire [             RSF_WIN_W-1:0] copy_h2_win;
-  wire [                 CopyW-1:0] copy_h1_data;
-  wire [                 CopyW-1:0] copy_h2_data;
+  wire [     StateW-1:0] state_rdata;
+  wire                   state_single;
+  wire                   state_double_q;
+  wire                   state_err;
+  wire [      CopyW-1:0] copy_rdata;
+  wire                   copy_single;
+  wire                   copy_double_q;
+  wire                   copy_err;
+  wire [      CopyW-1:0] copy_wdata;
+  wire                   copy_h1_valid;
+  wire                   copy_h2_valid;
+  wire [  RSF_WIN_W-1:0] copy_h1_win;
+  wire [  RSF_WIN_W-1:0] copy_h2_win;
+  wire [      CopyW-1:0] copy_h1_data;
+  wire [      CopyW-1:0] copy_h2_data;
 
   // Write-back history
-  wire [                StateW-1:0] s3_state_q;
-  wire [                StateW-1:0] w4_state_q;
-  wire [                StateW-1:0] w5_state_q;
-  wire [               RSF_WIN_W:0] w4_ctl_q;
-  wire [               RSF_WIN_W:0] w5_ctl_q;
+  wire [     StateW-1:0] s3_state_q;
+  wire [     StateW-1:0] w4_state_q;
+  wire [     StateW-1:0] w5_state_q;
+  wire [    RSF_WIN_W:0] w4_ctl_q;
+  wire [    RSF_WIN_W:0] w5_ctl_q;
 
   // Flop state
-  wire [RSF_NUM_WIN*RSF_WINDOW-1:0] present_bus;
-  wire [           RSF_NUM_WIN-1:0] present_err;
-  wire [           RSF_NUM_WIN-1:0] head_q;
-  reg  [           RSF_NUM_WIN-1:0] head_d;
-  wire [           RSF_NUM_WIN-1:0] synced_q;
-  reg  [           RSF_NUM_WIN-1:0] synced_d;
-  wire [            RSF_WINDOW-1:0] s3_row_q;
-  wire                              s3_head_q;
-  wire                              s3_sync_q;
-  wire [            RSF_WINDOW-1:0] s3_flush_row_q;
-  wire                              head_err;
+  wire [RSF_NUM_WIN-1:0] head_q;
+  reg  [RSF_NUM_WIN-1:0] head_d;
+  wire [RSF_NUM_WIN-1:0] synced_q;
+  reg  [RSF_NUM_WIN-1:0] synced_d;
+  wire                   s3_head_q;
+  wire                   s3_sync_q;
+  wire [ RSF_WINDOW-1:0] s3_flush_row_q;
+  wire                   head_err;
 
   // Compute
-  reg  [                StateW-1:0] st;
-  reg  [                 CopyW-1:0] cp;
-  reg  [            RSF_WINDOW-1:0] row;
-  wire                              syn;
-  wire [             RSF_SEQ_W-1:0] exp_q;
-  wire [             RSF_SEQ_W-1:0] freed_q;
-  wire [                       2:0] epoch_q;
-  wire [                 HeldW-1:0] held_q;
-  wire                              waiting_q;
-  wire [                SinceW-1:0] since_q;
-  wire                              bmin_valid_q;
-  wire [               OffsetW-1:0] bmin_off_q;
-  wire [                      23:0] bmin_ts_q;
-  wire [                      23:0] bmax_ts_q;
-  wire [             RSF_SEQ_W-1:0] limit_q;
-  wire [             RSF_SEQ_W-1:0] src_next_q;
-  wire                              head_bit;
-  wire [             RSF_SEQ_W-1:0] seq_exp_diff;
-  wire [             RSF_SEQ_W-1:0] limit_exp_diff;
-  wire [             RSF_SEQ_W-1:0] seq_freed_diff;
-  wire [             RSF_SEQ_W-1:0] src_diff;
-  wire                              src_behind;
-  wire                              src_equal;
-  wire                              in_range;
-  wire                              rel_block;
-  wire [                      23:0] stamp_diff;
-  wire                              stamp_newer;
-  wire [            RSF_WINDOW-1:0] ahead;
-  wire [            RSF_WINDOW-1:0] pick;
-  wire [               OffsetW-1:0] pick_idx;
-  wire [               OffsetW-1:0] gap_dist;
-  wire [               OffsetW-1:0] new_off;
-  wire [               OffsetW-1:0] bmin_dist;
-  wire [                SinceW-1:0] elapsed;
-  wire                              gap_cells;
-  wire                              gap_source;
-  wire                              gap;
-  wire                              timed_out;
-  wire                              skip_hold;
-  wire [             RSF_SEQ_W-1:0] skip_count;
-  reg  [                StateW-1:0] new_st;
-  reg  [            RSF_WINDOW-1:0] new_row;
-  reg  [                       3:0] arr_result;
-  reg                               release_cell;
-  reg                               skip;
-  reg                               skip_plane;
-  reg                               free_out;
-  reg                               drain_dec;
-  reg  [                       9:0] drain_add;
-  reg  [             RSF_SEQ_W-1:0] out_seq;
-  reg  [             RSF_SEQ_W-1:0] exp_n;
-  reg  [             RSF_SEQ_W-1:0] freed_n;
-  reg  [                 HeldW-1:0] held_n;
-  reg  [            RSF_WINDOW-1:0] bit_seq;
-  reg  [            RSF_WINDOW-1:0] bit_exp;
-  wire [                       3:0] cmp_err;
-  wire [                       3:0] cmp_done_unused;
-  wire [                       2:0] cmp_behind_unused;
-  wire [                       2:0] cmp_equal_unused;
-  wire [                       8:0] ctl_err;
+  reg  [     StateW-1:0] st;
+  reg  [      CopyW-1:0] cp;
+  reg  [ RSF_WINDOW-1:0] row;
+  wire                   syn;
+  wire [  RSF_SEQ_W-1:0] exp_q;
+  wire [  RSF_SEQ_W-1:0] freed_q;
+  wire [            2:0] epoch_q;
+  wire [      HeldW-1:0] held_q;
+  wire                   waiting_q;
+  wire [     SinceW-1:0] since_q;
+  wire                   bmin_valid_q;
+  wire [    OffsetW-1:0] bmin_off_q;
+  wire [           23:0] bmin_ts_q;
+  wire [           23:0] bmax_ts_q;
+  wire [  RSF_SEQ_W-1:0] limit_q;
+  wire [  RSF_SEQ_W-1:0] src_next_q;
+  wire                   head_bit;
+  wire [  RSF_SEQ_W-1:0] seq_exp_diff;
+  wire [  RSF_SEQ_W-1:0] limit_exp_diff;
+  wire [  RSF_SEQ_W-1:0] seq_freed_diff;
+  wire [  RSF_SEQ_W-1:0] src_diff;
+  wire                   src_behind;
+  wire                   src_equal;
+  wire                   in_range;
+  wire                   rel_block;
+  wire [           23:0] stamp_diff;
+  wire                   stamp_newer;
+  wire [ RSF_WINDOW-1:0] ahead;
+  wire [ RSF_WINDOW-1:0] pick;
+  wire [    OffsetW-1:0] pick_idx;
+  wire [    OffsetW-1:0] gap_dist;
+  wire [    OffsetW-1:0] new_off;
+  wire [    OffsetW-1:0] bmin_dist;
+  wire [     SinceW-1:0] elapsed;
+  wire                   gap_cells;
+  wire                   gap_source;
+  wire                   gap;
+  wire                   timed_out;
+  wire                   skip_hold;
+  wire [  RSF_SEQ_W-1:0] skip_count;
+  reg  [     StateW-1:0] new_st;
+  reg  [ RSF_WINDOW-1:0] new_row;
+  reg  [            3:0] arr_result;
+  reg                    release_cell;
+  reg                    skip;
+  reg                    skip_plane;
+  reg                    free_out;
+  reg                    drain_dec;
+  reg  [            9:0] drain_add;
+  reg  [  RSF_SEQ_W-1:0] out_seq;
+  reg  [  RSF_SEQ_W-1:0] exp_n;
+  reg  [  RSF_SEQ_W-1:0] freed_n;
+  reg  [      HeldW-1:0] held_n;
+  reg  [ RSF_WINDOW-1:0] bit_seq;
+  reg  [ RSF_WINDOW-1:0] bit_exp;
+  wire [            3:0] cmp_err;
+  wire [            3:0] cmp_done_unused;
+  wire [            2:0] cmp_behind_unused;
+  wire [            2:0] cmp_equal_unused;
+  wire [            8:0] ctl_err;
 
   function automatic [OffsetW-1:0] lowest_index;
     input [RSF_WINDOW-1:0] bits;
@@ -462,10 +461,7 @@ module rsf_rob_wpipe (
   end
 
   always @* begin
-    row = present_bus[s2_win*RSF_WINDOW+:RSF_WINDOW];
-    if (s3_valid && s3_win == s2_win) begin
-      row = s3_row_q;
-    end
+    row = st[RowLo+:RSF_WINDOW];
   end
 
   assign syn          = synced_q[s2_win];
@@ -546,9 +542,10 @@ module rsf_rob_wpipe (
 
   assign in_range = (seq_exp_diff < limit_exp_diff) && (seq_freed_diff < WindowSize);
 
-  // A release waits while the cell's memory write is still open
-  assign rel_block   = (w_pending && w_win == s2_win) ||
-                       (s3_valid && s3_arr_result[ResAccept] && s3_win == s2_win);
+  // A release waits while the head cell's memory write is still open
+  assign rel_block = (w_pending && w_win == s2_win && w_offset == exp_q[OffsetW-1:0]) ||
+                     (s3_valid && s3_arr_result[ResAccept] && s3_win == s2_win &&
+                      s3_seq[OffsetW-1:0] == exp_q[OffsetW-1:0]);
 
   assign stamp_diff = s2_ts - bmax_ts_q;
   assign stamp_newer = ~stamp_diff[23] & (|stamp_diff);
@@ -673,6 +670,7 @@ module rsf_rob_wpipe (
     new_st[ExpLo+:RSF_SEQ_W]   = exp_n;
     new_st[FreedLo+:RSF_SEQ_W] = freed_n;
     new_st[HeldLo+:HeldW]      = held_n;
+    new_st[RowLo+:RSF_WINDOW]  = new_row;
   end
 
   // Stage 3, write back and results
@@ -721,14 +719,14 @@ module rsf_rob_wpipe (
   );
 
   rsf_preg #(
-      .WIDTH(StateW + RSF_WINDOW)
+      .WIDTH(StateW)
   ) u_s3_state (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (s2_valid),
-      .d    ({new_st, new_row}),
-      .q    ({s3_state_q, s3_row_q}),
+      .d    (new_st),
+      .q    (s3_state_q),
       .err  (ctl_err[6])
   );
 
@@ -759,23 +757,7 @@ module rsf_rob_wpipe (
       .err  (ctl_err[8])
   );
 
-  // Presence rows and head bits
-  generate
-    for (w = 0; w < RSF_NUM_WIN; w = w + 1) begin : g_row
-      rsf_preg #(
-          .WIDTH(RSF_WINDOW)
-      ) u_present (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (lat),
-          .en   (s3_valid && s3_win == w),
-          .d    (s3_row_q),
-          .q    (present_bus[w*RSF_WINDOW+:RSF_WINDOW]),
-          .err  (present_err[w])
-      );
-    end
-  endgenerate
-
+  // Head bits, the window's expected cell is present
   always @* begin
     head_d = head_q;
     if (s3_valid) begin
@@ -798,7 +780,7 @@ module rsf_rob_wpipe (
   assign tv_err       = |cmp_err;
   assign ecc_single   = s2_valid & (state_single | copy_single);
   assign ecc_double_q = state_double_q | copy_double_q;
-  assign err          = (|ctl_err) | (|present_err) | head_err | arb_err | state_err | copy_err;
+  assign err          = (|ctl_err) | head_err | arb_err | state_err | copy_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_wpipe = ^{rel_grant_unused, cmp_done_unused, cmp_behind_unused, cmp_equal_unused};

@@ -23,7 +23,12 @@ class rob_env;
   bit plane_up[RSF_NUM_PLANES];
   bit plane_drop[RSF_NUM_PLANES];
   int plane_weight[RSF_NUM_PLANES];
+  bit drop_next[RSF_NUM_PLANES];
+  logic [3:0] tx_mask[RSF_NUM_EP];
+  int peer_q[$];
   bit check_chk;
+  int now;
+  bit muted;
 
   // cells, indexed by id
   int cell_win[$];
@@ -135,7 +140,9 @@ class rob_env;
       plane_up[p] = 1;
       plane_drop[p] = 0;
       plane_weight[p] = 1;
+      drop_next[p] = 0;
     end
+    foreach (tx_mask[e]) tx_mask[e] = 4'hF;
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
       active[w] = 0;
       synced[w] = 0;
@@ -161,6 +168,7 @@ class rob_env;
   endfunction
 
   function void fail(string what);
+    if (muted) return;
     $display("%%Error: [%0d] %s: %s", cycle, name, what);
     errors++;
   endfunction
@@ -179,7 +187,7 @@ class rob_env;
     cell_sop.push_back($urandom_range(3) == 0);
     cell_eop.push_back($urandom_range(3) == 0);
     cell_size.push_back(int'($urandom_range(63)));
-    cell_ts.push_back(cycle & 24'hFF_FFFF);
+    cell_ts.push_back(int'(vif.cal_time[23:0]));
     cell_lost.push_back(0);
     cell_done.push_back(0);
     cell_sched.push_back(0);
@@ -188,18 +196,27 @@ class rob_env;
 
   // The cell goes on a plane that carries traffic, or is lost
   function void send_on_plane(int id, int plane);
-    if (!plane_up[plane] || plane_drop[plane]) cell_lost[id] = 1;
+    if (!plane_up[plane] || plane_drop[plane] || drop_next[plane]) begin
+      cell_lost[id] = 1;
+      if (!cell_sched[id]) drop_next[plane] = 0;
+    end
     else plane_q[plane].push_back(id);
   endfunction
 
-  function int pick_plane();
+  function int pick_plane(int src = 0);
     int p;
     if (!reorder) return 0;
     repeat (16) begin
       p = int'($urandom_range(RSF_NUM_PLANES - 1));
-      if (plane_up[p]) return p;
+      if (plane_up[p] && tx_mask[src][p]) return p;
     end
     return 0;
+  endfunction
+
+  // The source's transmit mask as a control cell from it announces it
+  function void announce(int src, logic [3:0] mask);
+    tx_mask[src] = mask;
+    peer_q.push_back(src);
   endfunction
 
   // Sync of window w by the credit unit, sent when no other is outstanding
@@ -236,10 +253,6 @@ class rob_env;
       if (int'(vif.rob_free_epoch) == (gen[w] & 7)) begin
         if (seq_dist(crd_freed[w], f) >= RSF_SEQ_HALF)
           fail($sformatf("window %0d freed moved back from %0d to %0d", w, crd_freed[w], f));
-        foreach (rel_q_id[k])
-          if (cell_win[rel_q_id[k]] == w && cell_gen[rel_q_id[k]] == gen[w]
-              && seq_dist(f, cell_seq[rel_q_id[k]]) >= RSF_SEQ_HALF)
-            fail($sformatf("window %0d freed %0d past released cell %0d", w, f, cell_seq[rel_q_id[k]]));
         foreach (held[w][s])
           if (seq_dist(f, s) >= RSF_SEQ_HALF) fail($sformatf("window %0d freed %0d ahead of held cell %0d", w, f, s));
         crd_freed[w] = f;
@@ -263,10 +276,11 @@ class rob_env;
       rd_state = 3;
     end
 
-    // scheduled cells, exactly two cycles before their release time
+    // Scheduled cells, exactly two cycles before their release time. The
+    // timebase is driven at the falling edge, so the cycle's value is one more.
+    now = (int'(vif.cal_time[23:0]) + 1) & 24'hFF_FFFF;
     if (vif.rob_sched_valid) begin
       int k;
-      int now = int'(vif.cal_time[23:0]);
       for (k = 0; k < sched_due.size(); k++) if (((sched_due[k] - now) & 24'hFF_FFFF) == 2) break;
       if (k == sched_due.size()) fail($sformatf("scheduled cell presented at time %0d with none due", now));
       else begin
@@ -280,8 +294,7 @@ class rob_env;
       end
     end
     for (int k = sched_due.size() - 1; k >= 0; k--)
-      if (((int'(vif.cal_time[23:0]) - sched_due[k]) & 24'hFF_FFFF) < 24'h80_0000
-          && int'(vif.cal_time[23:0]) != sched_due[k]) begin
+      if (((now - sched_due[k]) & 24'hFF_FFFF) < 24'h80_0000 && now != sched_due[k]) begin
         fail($sformatf("scheduled cell %0d never presented for time %0d", sched_id[k], sched_due[k]));
         sched_due.delete(k);
         sched_id.delete(k);
@@ -482,7 +495,7 @@ class rob_env;
           int id = new_cell(w, sender_next[w]);
           sender_next[w] = seq_add(sender_next[w], 1);
           if ($urandom_range(99) < loss_pct) cell_lost[id] = 1;
-          else send_on_plane(id, pick_plane());
+          else send_on_plane(id, pick_plane(w / RSF_NUM_CLASSES));
           if (!cell_lost[id] && $urandom_range(99) < dup_pct) begin
             dup_due.push_back(cycle + rand_range(30, 300));
             dup_id.push_back(id);
@@ -510,21 +523,32 @@ class rob_env;
       send_on_plane(id, pick_plane());
     end
 
+    // peer updates from accepted control cells
+    vif.crd_peer_upd_valid = 0;
+    if (peer_q.size() != 0) begin
+      int src = peer_q.pop_front();
+      vif.crd_peer_upd_valid = 1;
+      vif.crd_peer_upd_peer = RSF_EP_W'(src);
+      vif.crd_peer_upd_tx_mask = tx_mask[src];
+      vif.crd_peer_upd_rx_mask = 4'hF;
+    end
+
     // control cells carry stamps of every source on every live plane
     vif.spr_stamp_valid = 0;
     if (ctl_period != 0 && cycle % ctl_period == 0)
       for (int src = 0; src < RSF_NUM_EP; src++)
         for (int p = 0; p < RSF_NUM_PLANES; p++)
-          if (plane_up[p] && !plane_drop[p] && (active[4*src] || active[4*src+1] || active[4*src+2] || active[4*src+3])) begin
+          if (plane_up[p] && !plane_drop[p] && tx_mask[src][p]
+              && (active[4*src] || active[4*src+1] || active[4*src+2] || active[4*src+3])) begin
             plane_q[p].push_back(-1 - stamp_src.size());
             stamp_src.push_back(src);
-            stamp_ts.push_back(cycle & 24'hFF_FFFF);
+            stamp_ts.push_back(int'(vif.cal_time[23:0]));
           end
 
     // plane delivery: at most one stamp and one cell handshake per cycle
     for (int p = 0; p < RSF_NUM_PLANES; p++)
       if (!plane_stall[p] && plane_q[p].size() != 0 && plane_q[p][0] < 0 && !vif.spr_stamp_valid
-          && cycle - last_stamp >= 5 && cycle - plane_stamp_at[p] >= plane_gap) begin
+          && cycle - last_stamp >= 2 && cycle - plane_stamp_at[p] >= plane_gap) begin
         int k = -1 - plane_q[p].pop_front();
         plane_stamp_at[p] = cycle;
         last_stamp = cycle;

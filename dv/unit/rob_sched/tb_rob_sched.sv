@@ -1,0 +1,32 @@
+// rsf_rob scheduled cells next to credit traffic, presented two cycles before release
+module tb_rob_sched;
+  import rob_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  rob_if bus (.clk(clk));
+  rob_harness harness (.bus(bus));
+
+  rob_env env;
+
+  initial begin
+    env = new(bus, "rob_sched");
+    env.sched_pct = 40;
+    env.delay = 300;
+    env.reset_and_enable();
+    env.open_window(1, 10);
+    env.open_window(22, 500);
+    env.run(15000);
+    env.drain_all();
+    if (env.sched_seen < 200) env.fail($sformatf("only %0d scheduled cells presented", env.sched_seen));
+    env.finish();
+    $finish;
+  end
+
+  initial begin
+    #(10 * 30000);
+    $fatal(1, "watchdog timeout");
+  end
+
+endmodule
