@@ -215,6 +215,214 @@ Configuration and safety
    a sticky status per unit and class and raises ``fault``. With fail-silent
    set, rsf_sm forces the plane transmitters and both host ports inactive.
 
+Resequencer
+-----------
+
+rsf_rob keeps the state of its 64 windows (one per source and class) in
+tables and serves them with one pipeline that handles one window per cycle.
+A credit cell waits in the input stage while its window decides on it. An
+accepted cell is written to the resequencing memory and the metadata RAM at
+an address from the free map, and its address goes into the reorder table at
+``window * 64 + seq mod 64``. Releases, gap skips and the end of a sync flush
+leave through a short queue, where the release's metadata is read back and
+checked before the descriptor goes to rsf_rsm.
+
+Window pipeline
+~~~~~~~~~~~~~~~
+
+Every request is one pass through the pipeline of ``rsf_rob_wpipe``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - S0
+     - Pick one request: a free from rsf_rsm first (it has no backpressure),
+       then a sync, then the cell in the input stage, then a release from the
+       round-robin arbiter over the head bits, and otherwise a gap scan step
+       of the next window in turn. Read the window's word and its credit copy.
+   * - S1
+     - The raw RAM words arrive and are registered. An uncorrectable error
+       is decoded here straight into the ECC2 flag flop.
+   * - S2
+     - Correct the words, take the newest word of the same window from the
+       later stages, and work out the new word and the result.
+   * - S3
+     - Write the word back, update the window's head bit, and act: write the
+       reorder entry of an accepted cell, read the entry of a released one,
+       send ``rob_free_*``, or start the flush of a sync.
+
+A request reads its word two cycles before it uses it, and the three writes
+that land in between are kept in registers (S3, and two more behind it). So
+when a free of window 7 is in S3 and a release of window 7 is in S2, the
+release works on the word the free has just computed, and the RAM word is
+ignored. The credit copy is handled the same way with the last two window
+updates from rsf_crd.
+
+The window word holds the following fields. The presence bits are part of
+it, because every kind of request needs the whole row (a duplicate check,
+setting or clearing a bit, finding the next present cell, the flush list of
+a sync), so keeping them in the word costs no extra RAM access, while 64
+rows of 64 parity-protected flops came to about 16,000 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``expected``
+     - 12
+     - Next sequence number to release
+   * - ``freed``
+     - 12
+     - Counts as ``expected`` less the released cells not yet freed
+   * - ``epoch``
+     - 3
+     - Epoch of the last applied sync
+   * - ``held``
+     - 7
+     - Present cells
+   * - ``waiting``, ``since``
+     - 1 + 16
+     - A gap is open since this value of a local cycle counter
+   * - ``bmin``
+     - 1 + 6 + 24
+     - Offset and stamp of the lowest present cell above the gap, if known
+   * - ``bmax``
+     - 24
+     - Stamp of the newest present cell
+   * - presence
+     - 64
+     - One bit per ``seq mod 64``
+
+The credit copy (``limit`` and the reported ``next_seq``) is a second table,
+written straight from ``crd_win_upd_*`` on its own write port, because these
+updates come at up to one per cycle and would otherwise take pipeline slots.
+The synced flags are 64 flops.
+
+Access rates
+~~~~~~~~~~~~
+
+Per 18 cycles the pipeline sees at most 4 arrivals, 4 releases, about 4.5
+frees and rarely a sync, so about 13 of 18 slots. Frees can come back to
+back for up to 32 cycles when rsf_rsm drops a packet, and the other requests
+wait for them. The remaining slots run the gap scan, so under full load every
+window is visited about every 230 cycles and every 64 cycles when idle. The
+window table has one read and one write per cycle, and the credit copy one
+read and one write, which is what a two-port RAM gives. The two-port
+wrapper maps only 2,048 x 32, so the tables use the first 64 words of eight
+such slices, and a 64-word mapping would give most of that macro area back.
+
+Each table word is protected by SECDED per codeword of up to 64 bits. We
+chose SECDED over parity because a double-bit error in a window word must be
+detected (design review row B5), and a single-bit error is then corrected
+instead of stopping the block. The reorder table moves from parity to a
+Hsiao (14,9) code for the same reason. A word that has not been written since
+reset reads as zero, so no initialization walk is needed.
+
+Loss by plane order
+~~~~~~~~~~~~~~~~~~~
+
+``rsf_rob_loss`` keeps the newest stamp taken in from each (source, plane),
+from data cells when they pass S3 (credit and scheduled cells, accepted or
+dropped) and from ``spr_stamp_*``. A control stamp waits in a four-entry queue
+while the input stage holds a data cell of the same plane that has not passed
+S3 yet, so it never overtakes an earlier data cell of that plane. Each
+source also has the transmit mask it last announced (``crd_peer_upd_*``, all
+ones after reset).
+
+A scan step of a window with a gap asks whether every plane that carries the
+source's traffic (up in ``spr_plane_up`` and set in the source's mask) has
+delivered a stamp after the window's bound. The bound is the stamp in
+``bmin`` if it is known, and otherwise ``bmax``. If so, the window skips to
+the next present cell at once. The stamps are compared modulo 2^24 with the
+half-range rule through four ``rsf_tsadd_chk``. For example, with cells 100
+to 111 sprayed round robin and 102 lost on plane 2, cell 103 sets ``bmin``,
+and as soon as planes 0, 1, 2 and 3 have each delivered anything from that
+source stamped after 103, the scan of that window skips 102.
+
+``bmin`` is taken from an arriving cell when it is below the current one and
+is dropped when that cell is released. For a second gap whose cells above it
+all arrived before the first gap closed, ``bmax`` is used instead, which is
+later than needed, so that gap waits until every plane has passed the newest
+present cell.
+
+The gap timeout stays as the fallback, counted from the scan step that first
+saw the gap, for a gap with a later cell present or with the reported
+``next_seq`` beyond ``expected``. A skip moves ``expected`` and ``freed``
+together, so the space of the skipped numbers goes back to rsf_crd at once,
+and a null descriptor tells rsf_rsm about the gap. No skip happens for a
+window whose cell sits in the input stage, because that cell may fill the gap.
+
+Sync and draining
+~~~~~~~~~~~~~~~~~
+
+A sync in S2 adds the window's present cells and its released cells not yet
+freed (``expected - freed``) to the drain count, and restarts the window at
+the sync's sequence number and epoch. The old presence row goes to the flush
+engine, which reads the reorder entries one per free cycle, frees the
+addresses, counts each as ``ROB_RESYNC`` and takes it off the drain count.
+After the last one a flush descriptor goes into the release queue, behind any
+release of that window decided before the sync, and then the sync is acked.
+Cells of that window wait in the input stage until the ack, so a new cell
+never takes a reorder entry that the flush has still to read.
+
+A free from rsf_rsm whose epoch is the window's own advances ``freed`` by one
+and sends ``rob_free_*``. A free with another epoch only takes one cell off
+the drain count (design review row B3).
+
+Scheduled cells
+~~~~~~~~~~~~~~~
+
+A scheduled cell in the input stage is offered to ``rsf_rob_rel``
+(``arr_*``) when the free map has an address. On ``arr_ok`` the cell and its
+metadata are written, and ``enq_*`` follows in the next cycle. A refusal is
+counted by its reason, and a cell that finds the memory full is counted as
+``SCHED_PART_FULL``. On ``rel_valid`` (cycle T - 4) the cell memory and the
+metadata RAM are read before anything else and the address is freed. The raw
+words are registered in T - 3, and ``rob_sched_valid`` is high in T - 2 with
+the payload and fields decoded from those registers. ``rel_drop`` frees the
+address without a read and counts ``SCHED_MISMATCH`` or ``SCHED_LATE``.
+``rel_mismatch`` and ``chk_relcmp`` raise the release compare flag.
+
+Memory ports
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - RAM
+     - Users, first has priority
+   * - Resequencing memory
+     - Scheduled read, cell write, read from rsf_rsm
+   * - Metadata
+     - Scheduled read, cell write, release check
+   * - Reorder table
+     - Entry write of an accepted cell or entry read of a release (both in
+       S3), flush read
+
+A cell write that loses the port to a scheduled read waits a cycle, and a
+release whose head cell is still being written waits in S2 and is asked for
+again. The release queue holds eight entries and the descriptor queue eight,
+and a release or scan is only started while both have room for it, with one
+place kept for a flush descriptor.
+
+Uncorrectable errors
+~~~~~~~~~~~~~~~~~~~~
+
+A double-bit error in a word of the window table, the credit copy, the
+reorder table or the metadata is decoded from the raw macro output into an
+ECC2 flag flop in the cycle the word leaves the macro, so ``rob_chk`` shows
+it in the next cycle. A bad reorder or metadata word is never freed, because
+its address may belong to another cell, and the release goes out as a null
+descriptor. An uncorrectable error in cell payload is not a fault and goes to
+rsf_rsm as ``rob_rd_uncorr``, which drops the packet.
+
 Safety mechanisms
 -----------------
 
@@ -223,7 +431,8 @@ stores the parity of its next value and checks the current value against it
 every cycle. Every FSM uses the 9-bit Hamming-distance-3 codes, and its
 default branch is an error state that holds the FSM's critical outputs
 inactive until reset. RAM words carry SECDED (cell buffer, link RAM,
-resequencing memory and metadata) or parity (calendar, reorder table).
+resequencing memory, metadata, reorder table and window tables) or parity
+(calendar).
 Sequence comparators and timestamp adders are ``rsf_seqcmp_chk`` and
 ``rsf_tsadd_chk``, which take constant test vectors through a multiplexer in
 idle cycles when rsf_sm requests a test. The latent-fault input corrupts
@@ -265,6 +474,14 @@ Memories
      - rsf_rob
      - 4,096 x 16
      - ``rsf_ram_sp``
+   * - Window table
+     - rsf_rob
+     - 64 x 194 in seven 2,048 x 32 slices
+     - ``rsf_ram_2p``
+   * - Credit copy
+     - rsf_rob
+     - 64 x 32 in one 2,048 x 32 slice
+     - ``rsf_ram_2p``
    * - Calendar
      - rsf_cal
      - 8,192 x 8

@@ -644,15 +644,28 @@ dropped whole at ``tlast``.
 Resequencing and egress
 =======================
 
-A window releases the cell at ``expected`` when it is present and advances
-``expected`` across every present cell that follows. A window that has waited
-``GAP_TIMEOUT`` cycles with a later cell present, or with the reported
-``next_seq`` beyond ``expected``, skips to the next present cell or to that
-``next_seq`` and marks a gap. A cell that arrives in the same cycle as the
-timeout that would skip it is accepted and nothing is skipped.
+A credit cell that fails the acceptance rule of the destination (see
+`Destination`_) or is already present is dropped before it takes memory and
+counted (``ROB_UNSYNCED``, ``ROB_WINDOW`` or ``ROB_DUPLICATE``). A cell that arrives
+after its window has skipped past it is dropped as ``ROB_WINDOW``, and
+rsf_rsm drops its packet whole.
 
-Both triggers also fire on a cell that is only late, and the cell is then
-dropped as out of window when it arrives. ``GAP_TIMEOUT`` must therefore be
+A window releases the cell at ``expected`` when it is present and advances
+``expected`` across every present cell that follows. A missing cell below a
+present cell ``x`` is lost once every plane that carries the source's traffic
+to this endpoint has delivered a cell or control cell from that source
+stamped after ``x`` (24-bit stamps, modulo 2^24 with the half-range rule). A
+plane carries the traffic while it is up at this receiver and set in the
+transmit mask the source last announced. The window then skips to the next
+present cell and marks a gap. A cell that is only queued on a slow plane that
+is up is never skipped this way.
+
+As a fallback, a window that has waited ``GAP_TIMEOUT`` cycles with a later
+cell present, or with the reported ``next_seq`` beyond ``expected``, skips to
+the next present cell or to that ``next_seq`` (at most 64 numbers) and marks
+a gap. No skip happens while a cell of the window is in the input stage of
+rsf_rob. The timeout can fire on a cell that is only late, and the cell is
+then dropped as out of window when it arrives. ``GAP_TIMEOUT`` must therefore be
 at least the worst in-flight time of a credit cell, from the cycle its
 sequence number is consumed to its arrival here. A credit cell waits in a
 plane's output queue toward its destination behind at most 511 other cells,
@@ -661,15 +674,21 @@ load of the scheduled partition, and the two add up to the 512 cells of the
 resequencing memory. Each cell takes 18 cycles on the link, so with 200-cycle
 planes the bound is 511 * 18 + 200 = 9,398 cycles. The reset value of 10,240
 cycles leaves 46 cell times for control cells queued ahead, and slower planes
-need a larger value. Note that a lost cell now stalls its window, and the
-up to 64 cells of credit space it holds, for the whole timeout.
+need a larger value. The timeout is measured from the first gap scan that
+sees the gap, which can be up to about 230 cycles after the gap opened.
+
+A skip returns the space of the skipped numbers to rsf_crd at once. A cell
+leaves the memory when rsf_rsm frees it, and ``freed`` then advances by one
+if the free carries the window's current epoch. ``freed`` is therefore
+``expected`` less the cells released and not yet freed, which is the space
+rsf_crd must keep charged. A free of an older epoch only lowers
+``rob_drain_cells``.
 
 Reassembly delivers a packet contiguously on ``m_axis`` once it is complete.
 A packet is dropped whole, counted once, when a gap falls inside it, a cell
 comes without a preceding SOP, its EOP disagrees with the length in its SOP
 cell, it runs past 32 cells, any of its cells has an uncorrectable error, or
-its window is resynced. ``freed`` advances only when a cell has been
-delivered or dropped.
+its window is resynced.
 
 Scheduled cells are cut in between packet beats at their exact cycles. A
 scheduled stream that loses a cell (found from its scheduled sequence) closes

@@ -1,33 +1,32 @@
-// Bound checker for rsf_rob: handshakes, read latency and window invariants
+// Bound checkers for rsf_rob: handshakes, scheduled timing and window invariants
 module rsf_rob_sva (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          csr_enable,
-    input logic          spr_rx_valid,
-    input logic [  63:0] spr_rx_hdr,
-    input logic          rob_rx_ready,
-    input logic          rob_rel_valid,
-    input logic [   5:0] rob_rel_win,
-    input logic [   8:0] rob_rel_addr,
-    input logic          rob_rel_null,
-    input logic          rob_rel_flush,
-    input logic          rsm_rel_ready,
-    input logic          rsm_rd_valid,
-    input logic [   8:0] rsm_rd_addr,
-    input logic          rob_rd_ready,
-    input logic          rob_rd_valid,
-    input logic          rsm_free_valid,
-    input logic          double_free,
-    input logic          s1_write_go,
-    input logic          s1_dup,
-    input logic [ 767:0] expected_bus,
-    input logic [ 767:0] freed_bus,
-    input logic [4095:0] present_bus,
-    input logic [  63:0] flush_pend_q
+    input logic        clk,
+    input logic        rst_n,
+    input logic        csr_enable,
+    input logic        spr_rx_valid,
+    input logic [63:0] spr_rx_hdr,
+    input logic        rob_rx_ready,
+    input logic        rob_rel_valid,
+    input logic [ 5:0] rob_rel_win,
+    input logic [ 8:0] rob_rel_addr,
+    input logic        rob_rel_null,
+    input logic        rob_rel_flush,
+    input logic [ 2:0] rob_rel_epoch,
+    input logic        rsm_rel_ready,
+    input logic        rsm_rd_valid,
+    input logic [ 8:0] rsm_rd_addr,
+    input logic        rob_rd_ready,
+    input logic        rob_rd_valid,
+    input logic        crd_sync_valid,
+    input logic        rob_sync_ack_valid,
+    input logic        rel_valid,
+    input logic        rob_sched_valid,
+    input logic        double_free,
+    input logic        s3_arr,
+    input logic [ 3:0] s3_arr_result,
+    input logic        w_pending_q,
+    input logic        rel_drop
 );
-
-  localparam int NumWin = 64;
-  localparam int Window = 64;
 
   wire rd_take = rsm_rd_valid && rob_rd_ready;
 
@@ -48,7 +47,7 @@ module rsf_rob_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_rel_valid && !rsm_rel_ready |=>
       rob_rel_valid && $stable(
-      {rob_rel_win, rob_rel_addr, rob_rel_null, rob_rel_flush}
+      {rob_rel_win, rob_rel_addr, rob_rel_null, rob_rel_flush, rob_rel_epoch}
   ))
   else $error("rsf_rob release descriptor changed while waiting");
 
@@ -68,36 +67,82 @@ module rsf_rob_sva (
   assert property (@(posedge clk) disable iff (!rst_n) rob_rd_valid |-> $past(rd_take, 2))
   else $error("rsf_rob read data without request");
 
+  // A scheduled release is presented exactly two cycles after rsf_rob_rel asks
+  a_sched_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> ##2 rob_sched_valid)
+  else $error("rsf_rob scheduled cell not presented on time");
+
+  a_sched_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_sched_valid |-> $past(rel_valid, 2))
+  else $error("rsf_rob scheduled cell without a release");
+
+  a_sched_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rel_valid && rel_drop))
+  else $error("rsf_rob release and drop of a scheduled cell together");
+
   // Memory ownership
   a_no_double_free :
   assert property (@(posedge clk) disable iff (!rst_n) !double_free)
   else $error("rsf_rob address freed twice");
 
-  a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_write_go |-> !s1_dup)
-  else $error("rsf_rob accepted a cell over a present one");
+  // An arrival is issued only with a free address, so it is never retried
+  a_no_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_arr |-> (|s3_arr_result))
+  else $error("rsf_rob arrival left the window pipeline without a result");
 
-  // Window bound, freed <= expected <= freed + 64 and presence only in
-  // [expected, freed + 64)
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s3_arr_result))
+  else $error("rsf_rob arrival with two results");
+
+  a_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) w_pending_q |-> ##[1:3] !w_pending_q)
+  else $error("rsf_rob cell write open for more than three cycles");
+
+  // One sync outstanding, answered once
+  a_ack_after_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_sync_valid |-> ##[1:200] rob_sync_ack_valid)
+  else $error("rsf_rob sync not acknowledged");
+
+endmodule
+
+// Window invariants at write-back
+module rsf_rob_wpipe_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s3_valid,
+    input logic [169:0] s3_state_q
+);
+
+  localparam int Window = 64;
+
+  logic [11:0] expected;
+  logic [11:0] freed;
+  logic [ 6:0] held;
+  logic [63:0] row;
+  logic [11:0] outstanding;
+
+  assign expected    = s3_state_q[11:0];
+  assign freed       = s3_state_q[23:12];
+  assign held        = s3_state_q[33:27];
+  assign row         = s3_state_q[169:106];
+  assign outstanding = expected - freed;
+
+  // freed <= expected <= freed + 64
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> outstanding <= 12'(Window))
+  else $error("rsf_rob expected runs %0d past freed", outstanding);
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> 7'($countones(row)) == held)
+  else $error("rsf_rob held count %0d with %0d present bits", held, $countones(row));
+
+  // presence only in [expected, freed + 64)
   always @(posedge clk) begin
-    if (rst_n) begin
-      for (int w = 0; w < NumWin; w++) begin
-        logic [11:0] outstanding;
-        logic [63:0] row;
-        logic [ 5:0] base;
-        outstanding = expected_bus[12*w+:12] - freed_bus[12*w+:12];
-        row = present_bus[Window*w+:Window];
-        base = expected_bus[12*w+:6];
-        a_window_bound :
-        assert (outstanding <= 12'(Window))
-        else $error("rsf_rob window %0d expected runs %0d past freed", w, outstanding);
-        if (!flush_pend_q[w]) begin
-          for (int d = 0; d < Window; d++) begin
-            a_presence_range :
-            assert (!(row[6'(base+d)] && (d >= Window - int'(outstanding))))
-            else $error("rsf_rob window %0d present bit outside the window", w);
-          end
-        end
+    if (rst_n && s3_valid) begin
+      for (int d = 0; d < Window; d++) begin
+        a_presence_range :
+        assert (!(row[6'(expected[5:0]+d)] && (d >= Window - int'(outstanding))))
+        else $error("rsf_rob present bit %0d past freed + 64", d);
       end
     end
   end
@@ -105,28 +150,37 @@ module rsf_rob_sva (
 endmodule
 
 bind rsf_rob rsf_rob_sva u_rob_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .csr_enable    (csr_enable),
-    .spr_rx_valid  (spr_rx_valid),
-    .spr_rx_hdr    (spr_rx_hdr),
-    .rob_rx_ready  (rob_rx_ready),
-    .rob_rel_valid (rob_rel_valid),
-    .rob_rel_win   (rob_rel_win),
-    .rob_rel_addr  (rob_rel_addr),
-    .rob_rel_null  (rob_rel_null),
-    .rob_rel_flush (rob_rel_flush),
-    .rsm_rel_ready (rsm_rel_ready),
-    .rsm_rd_valid  (rsm_rd_valid),
-    .rsm_rd_addr   (rsm_rd_addr),
-    .rob_rd_ready  (rob_rd_ready),
-    .rob_rd_valid  (rob_rd_valid),
-    .rsm_free_valid(rsm_free_valid),
-    .double_free   (double_free),
-    .s1_write_go   (s1_write_go),
-    .s1_dup        (s1_dup),
-    .expected_bus  (expected_bus),
-    .freed_bus     (freed_bus),
-    .present_bus   (present_bus),
-    .flush_pend_q  (flush_pend_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .csr_enable        (csr_enable),
+    .spr_rx_valid      (spr_rx_valid),
+    .spr_rx_hdr        (spr_rx_hdr),
+    .rob_rx_ready      (rob_rx_ready),
+    .rob_rel_valid     (rob_rel_valid),
+    .rob_rel_win       (rob_rel_win),
+    .rob_rel_addr      (rob_rel_addr),
+    .rob_rel_null      (rob_rel_null),
+    .rob_rel_flush     (rob_rel_flush),
+    .rob_rel_epoch     (rob_rel_epoch),
+    .rsm_rel_ready     (rsm_rel_ready),
+    .rsm_rd_valid      (rsm_rd_valid),
+    .rsm_rd_addr       (rsm_rd_addr),
+    .rob_rd_ready      (rob_rd_ready),
+    .rob_rd_valid      (rob_rd_valid),
+    .crd_sync_valid    (crd_sync_valid),
+    .rob_sync_ack_valid(rob_sync_ack_valid),
+    .rel_valid         (rel_valid),
+    .rob_sched_valid   (rob_sched_valid),
+    .double_free       (double_free),
+    .s3_arr            (s3_arr),
+    .s3_arr_result     (s3_arr_result),
+    .w_pending_q       (w_pending_q),
+    .rel_drop          (rel_drop)
+);
+
+bind rsf_rob_wpipe rsf_rob_wpipe_sva u_wpipe_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s3_valid  (s3_valid),
+    .s3_state_q(s3_state_q)
 );

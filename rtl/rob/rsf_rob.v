@@ -92,6 +92,7 @@ module rsf_rob (
   localparam integer OffsetW = 6;
   localparam integer CheckW = RSF_ECC_LANES * 8;
   localparam integer DrainW = RSF_HELD_W;
+  localparam [2:0] KindSync = 3'd2;
   localparam [2:0] KindArr = 3'd3;
 
   // Metadata word, a shortened (64,56) code of the (72,64) SECDED
@@ -929,7 +930,7 @@ module rsf_rob (
     flush_fsm_err = 1'b0;
     case (flush_state_q)
       RSF_FSM_S0: begin
-        if (s3_valid && s3_kind == 3'd2) begin
+        if (s3_valid && s3_kind == KindSync) begin
           flush_row_d   = s3_flush_row;
           flush_state_d = RSF_FSM_S1;
         end

@@ -51,8 +51,10 @@ module tb_rob_ecc;
     // two bits of every reorder entry of the window, while cells wait behind a slow plane
     env.plane_stall[0] = 1;
     env.run(300);
+    // The corrupted words break the window invariants on purpose
     env.check_chk = 0;
     env.muted = 1;
+    $assertoff;
     @(negedge clk);
     for (int k = 0; k < RSF_WINDOW; k++) begin
       harness.dut.u_order_ram.mem_q[Win*RSF_WINDOW+k] = harness.dut.u_order_ram.mem_q[Win*RSF_WINDOW+k] ^ 16'h0003;
