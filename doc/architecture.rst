@@ -240,9 +240,10 @@ Every request is one pass through the pipeline of ``rsf_rob_wpipe``:
      - Work
    * - S0
      - Pick one request: a free from rsf_rsm first (it has no backpressure),
-       then a sync, then the cell in the input stage, then a release from the
-       round-robin arbiter over the head bits, and otherwise a gap scan step
-       of the next window in turn. Read the window's word and its credit copy.
+       then a sync, then the cell in the input stage, then a skip found by
+       the loss check, then a release from the round-robin arbiter over the
+       head bits, and otherwise a gap scan step of the next window in turn.
+       Read the window's word and its credit copy.
    * - S1
      - The raw RAM words arrive and are registered. An uncorrectable error
        is decoded here straight into the ECC2 flag flop.
@@ -255,7 +256,9 @@ Every request is one pass through the pipeline of ``rsf_rob_wpipe``:
        send ``rob_free_*``, or start the flush of a sync.
 
 A request reads its word two cycles before it uses it, and the three writes
-that land in between are kept in registers (S3, and two more behind it). So
+that land in between are kept in registers (S3, and two more behind it). In
+S1 we compare the window with those stages, so the selects in S2 come from
+flops. So
 when a free of window 7 is in S3 and a release of window 7 is in S2, the
 release works on the word the free has just computed, and the RAM word is
 ignored. The credit copy is handled the same way with the last two window
@@ -329,17 +332,22 @@ Loss by plane order
 
 ``rsf_rob_loss`` keeps the newest stamp taken in from each (source, plane),
 from data cells when they pass S3 (credit and scheduled cells, accepted or
-dropped) and from ``spr_stamp_*``. A control stamp waits in a four-entry queue
-while the input stage holds a data cell of the same plane that has not passed
-S3 yet, so it never overtakes an earlier data cell of that plane. Each
-source also has the transmit mask it last announced (``crd_peer_upd_*``, all
-ones after reset).
+dropped) and from ``spr_stamp_*``. A control stamp can be taken in before an
+earlier data cell of its plane has passed S3, but that cell then sits in the
+input stage, and no window skips while a cell of its own sits there, so the
+early stamp never decides a gap the cell would fill. Each source also has
+the transmit mask it last announced (``crd_peer_upd_*``, all ones after
+reset).
 
 A scan step of a window with a gap asks whether every plane that carries the
 source's traffic (up in ``spr_plane_up`` and set in the source's mask) has
 delivered a stamp after the window's bound. The bound is the stamp in
-``bmin`` if it is known, and otherwise ``bmax``. If so, the window skips to
-the next present cell at once. The stamps are compared modulo 2^24 with the
+``bmin`` if it is known, and otherwise ``bmax``. The question is asked in the
+cycle after S2, from registers, and a yes comes back as a skip request for
+that window and ``expected``, which the pipeline takes before releases and
+scans. The skip request checks again that the gap is still there, then skips
+to the next present cell. Keeping the stamp compares out of S2 shortens its
+longest path. The stamps are compared modulo 2^24 with the
 half-range rule through four ``rsf_tsadd_chk``. For example, with cells 100
 to 111 sprayed round robin and 102 lost on plane 2, cell 103 sets ``bmin``,
 and as soon as planes 0, 1, 2 and 3 have each delivered anything from that

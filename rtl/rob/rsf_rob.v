@@ -128,7 +128,6 @@ module rsf_rob (
   // Input stage
   wire                         x0_valid;
   wire                         x0_issued;
-  wire                         x0_stamped;
   reg  [     RSF_HDR_BITS-1:0] x0_hdr;
   reg  [    RSF_CELL_BITS-1:0] x0_data;
   reg  [      RSF_PLANE_W-1:0] x0_plane;
@@ -369,7 +368,7 @@ module rsf_rob (
                       sched_full_drop;
 
   rsf_preg #(
-      .WIDTH(3)
+      .WIDTH(2)
   ) u_x0 (
       .clk(clk),
       .rst_n(rst_n),
@@ -377,10 +376,9 @@ module rsf_rob (
       .en(1'b1),
       .d({
         rx_take | (x0_valid & ~x0_done),
-        ~rx_take & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result)))),
-        ~rx_take & ~x0_done & (x0_stamped | loss_data)
+        ~rx_take & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result))))
       }),
-      .q({x0_valid, x0_issued, x0_stamped}),
+      .q({x0_valid, x0_issued}),
       .err(in_err)
   );
 
@@ -487,8 +485,6 @@ module rsf_rob (
       .stamp_src       (spr_stamp_src),
       .stamp_plane     (spr_stamp_plane),
       .stamp_ts        (spr_stamp_ts),
-      .stamp_hold      (x0_valid & ~x0_stamped),
-      .stamp_hold_plane(x0_plane),
       .peer_upd_valid  (crd_peer_upd_valid),
       .peer_upd_peer   (crd_peer_upd_peer),
       .peer_upd_tx_mask(crd_peer_upd_tx_mask),

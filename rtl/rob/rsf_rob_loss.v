@@ -16,8 +16,6 @@ module rsf_rob_loss (
     input  wire [ 3:0] stamp_src,
     input  wire [ 1:0] stamp_plane,
     input  wire [23:0] stamp_ts,
-    input  wire        stamp_hold,
-    input  wire [ 1:0] stamp_hold_plane,
     input  wire        peer_upd_valid,
     input  wire [ 3:0] peer_upd_peer,
     input  wire [ 3:0] peer_upd_tx_mask,
@@ -58,8 +56,7 @@ module rsf_rob_loss (
   wire [               Planes-1:0] add_err;
   wire [               Planes-1:0] add_done_unused;
 
-  // Control stamps wait here while a data cell of the same plane is still on
-  // its way to presence in rob's input, so a stamp never overtakes it.
+  // A control stamp waits here only when a data cell takes the write port
   rsf_fifo #(
       .WIDTH(StampW),
       .DEPTH(4),
@@ -78,7 +75,7 @@ module rsf_rob_loss (
       .err  (queue_err)
   );
 
-  assign queue_pop   = ~queue_empty & ~(stamp_hold & (stamp_hold_plane == queued[TsW+:2])) & ~data_valid;
+  assign queue_pop = ~queue_empty & ~data_valid;
   assign write_valid = data_valid | queue_pop;
   assign write_src = data_valid ? data_src : queued[StampW-1-:4];
   assign write_plane = data_valid ? data_plane : queued[TsW+:2];

@@ -75,6 +75,7 @@ module rsf_rob_wpipe (
   localparam [2:0] KindArr = 3'd3;
   localparam [2:0] KindRel = 3'd4;
   localparam [2:0] KindScan = 3'd5;
+  localparam [2:0] KindSkip = 3'd6;
 
   // arrival results {accept, unsynced, window, duplicate}, none is a retry
   localparam integer ResAccept = 3;
@@ -114,6 +115,20 @@ module rsf_rob_wpipe (
   wire                   issue_sync;
   wire                   issue_arr;
   wire                   issue_rel;
+  wire                   issue_skip;
+  wire                   hint_valid_q;
+  wire [  RSF_WIN_W-1:0] hint_win_q;
+  wire [  RSF_SEQ_W-1:0] hint_exp_q;
+  wire                   hint_set;
+  wire                   hint_err;
+  wire                   ask_valid;
+  wire                   ask_valid_q;
+  wire [  RSF_WIN_W-1:0] ask_win_q;
+  wire [  RSF_SEQ_W-1:0] ask_exp_q;
+  wire [           23:0] ask_ts_q;
+  wire                   ask_err;
+  wire [            4:0] fwd_q;
+  wire                   fwd_err;
   wire                   issue_scan;
   wire                   issue_any;
   reg  [            2:0] issue_kind;
@@ -154,9 +169,7 @@ module rsf_rob_wpipe (
   wire                   copy_err;
   wire [      CopyW-1:0] copy_wdata;
   wire                   copy_h1_valid;
-  wire                   copy_h2_valid;
   wire [  RSF_WIN_W-1:0] copy_h1_win;
-  wire [  RSF_WIN_W-1:0] copy_h2_win;
   wire [      CopyW-1:0] copy_h1_data;
   wire [      CopyW-1:0] copy_h2_data;
 
@@ -165,7 +178,6 @@ module rsf_rob_wpipe (
   wire [     StateW-1:0] w4_state_q;
   wire [     StateW-1:0] w5_state_q;
   wire [    RSF_WIN_W:0] w4_ctl_q;
-  wire [    RSF_WIN_W:0] w5_ctl_q;
 
   // Flop state
   wire [RSF_NUM_WIN-1:0] head_q;
@@ -253,15 +265,16 @@ module rsf_rob_wpipe (
   endfunction
 
   // Issue, frees first because they have no backpressure
-  assign rel_req    = head_q & ~rel_busy;
+  assign rel_req = head_q & ~rel_busy;
   assign issue_free = free_valid;
   assign issue_sync = ~free_valid & sync_valid;
-  assign issue_arr  = ~free_valid & ~sync_valid & arr_valid;
-  assign issue_rel  = ~free_valid & ~sync_valid & ~arr_valid & rel_any & rel_allow;
-  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~rel_any & rel_allow;
-  assign issue_any  = issue_free | issue_sync | issue_arr | issue_rel | issue_scan;
-  assign sync_take  = issue_sync;
-  assign arr_take   = issue_arr;
+  assign issue_arr = ~free_valid & ~sync_valid & arr_valid;
+  assign issue_skip = ~free_valid & ~sync_valid & ~arr_valid & hint_valid_q & rel_allow;
+  assign issue_rel = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & rel_any & rel_allow;
+  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & ~rel_any & rel_allow;
+  assign issue_any = issue_free | issue_sync | issue_arr | issue_skip | issue_rel | issue_scan;
+  assign sync_take = issue_sync;
+  assign arr_take = issue_arr;
 
   always @* begin
     issue_kind = KindNone;
@@ -275,6 +288,9 @@ module rsf_rob_wpipe (
     end else if (issue_arr) begin
       issue_kind = KindArr;
       issue_win  = arr_win;
+    end else if (issue_skip) begin
+      issue_kind = KindSkip;
+      issue_win  = hint_win_q;
     end else if (issue_rel) begin
       issue_kind = KindRel;
       issue_win  = rel_idx;
@@ -284,7 +300,9 @@ module rsf_rob_wpipe (
   end
 
   assign issue_arg = {
-    arr_ts, issue_free ? free_epoch : sync_epoch, issue_sync ? sync_seq : arr_seq
+    arr_ts,
+    issue_free ? free_epoch : sync_epoch,
+    issue_sync ? sync_seq : issue_skip ? hint_exp_q : arr_seq
   };
 
   rsf_rr_arb #(
@@ -358,9 +376,9 @@ module rsf_rob_wpipe (
     end
   endgenerate
 
-  assign inflight = {1'b0, s1_valid && (s1_kind == KindRel || s1_kind == KindScan)} +
-                    {1'b0, s2_valid && (s2_kind == KindRel || s2_kind == KindScan)} +
-                    {1'b0, s3_valid && (s3_kind == KindRel || s3_kind == KindScan)};
+  assign inflight = {1'b0, s1_valid && (s1_kind == KindRel || s1_kind >= KindScan)} +
+                    {1'b0, s2_valid && (s2_kind == KindRel || s2_kind >= KindScan)} +
+                    {1'b0, s3_valid && (s3_kind == KindRel || s3_kind >= KindScan)};
 
   // State table
   rsf_rob_tab #(
@@ -404,25 +422,23 @@ module rsf_rob_wpipe (
 
   // The last two updates, which a read two cycles old has not seen
   rsf_preg #(
-      .WIDTH(2 * (1 + RSF_WIN_W + CopyW))
+      .WIDTH(1 + RSF_WIN_W + 2 * CopyW)
   ) u_copy_hist (
       .clk(clk),
       .rst_n(rst_n),
       .lat(lat),
       .en(1'b1),
-      .d({
-        copy_h1_valid, copy_h1_win, copy_h1_data, crd_win_upd_valid, crd_win_upd_win, copy_wdata
-      }),
-      .q({copy_h2_valid, copy_h2_win, copy_h2_data, copy_h1_valid, copy_h1_win, copy_h1_data}),
+      .d({copy_h1_data, crd_win_upd_valid, crd_win_upd_win, copy_wdata}),
+      .q({copy_h2_data, copy_h1_valid, copy_h1_win, copy_h1_data}),
       .err(ctl_err[3])
   );
 
   always @* begin
     cp = copy_rdata;
-    if (copy_h2_valid && copy_h2_win == s2_win) begin
+    if (fwd_q[0]) begin
       cp = copy_h2_data;
     end
-    if (copy_h1_valid && copy_h1_win == s2_win) begin
+    if (fwd_q[1]) begin
       cp = copy_h1_data;
     end
   end
@@ -449,16 +465,36 @@ module rsf_rob_wpipe (
   // Forwarding from the three writes a two-cycle-old read has missed
   always @* begin
     st = state_rdata;
-    if (w5_ctl_q[RSF_WIN_W] && w5_ctl_q[RSF_WIN_W-1:0] == s2_win) begin
+    if (fwd_q[2]) begin
       st = w5_state_q;
     end
-    if (w4_ctl_q[RSF_WIN_W] && w4_ctl_q[RSF_WIN_W-1:0] == s2_win) begin
+    if (fwd_q[3]) begin
       st = w4_state_q;
     end
-    if (s3_valid && s3_win == s2_win) begin
+    if (fwd_q[4]) begin
       st = s3_state_q;
     end
   end
+
+  // Which later stage holds the same window, worked out a cycle ahead so
+  // the wide selects of stage 2 come straight from flops
+  rsf_preg #(
+      .WIDTH(5)
+  ) u_fwd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        s2_valid && s2_win == s1_win,
+        s3_valid && s3_win == s1_win,
+        w4_ctl_q == {1'b1, s1_win},
+        crd_win_upd_valid && crd_win_upd_win == s1_win,
+        copy_h1_valid && copy_h1_win == s1_win
+      }),
+      .q(fwd_q),
+      .err(fwd_err)
+  );
 
   always @* begin
     row = st[RowLo+:RSF_WINDOW];
@@ -562,9 +598,39 @@ module rsf_rob_wpipe (
   // A cell of this window already taken in may fill the gap, so it is not skipped
   assign skip_hold = hold_valid && hold_win == s2_win;
 
-  assign query_valid = s2_valid && s2_kind == KindScan && gap_cells;
-  assign query_src = s2_win[RSF_WIN_W-1:RSF_CLASS_W];
-  assign query_ts = bmin_valid_q ? bmin_ts_q : bmax_ts_q;
+  // The plane-order question is asked one cycle after the scan step, and a
+  // lost gap comes back as a skip request, which keeps the stamp compares
+  // out of the stage 2 path.
+  assign ask_valid = s2_valid && s2_kind == KindScan && gap && gap_cells && !skip_hold;
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + RSF_SEQ_W + 24)
+  ) u_ask (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({ask_valid, s2_win, exp_q, bmin_valid_q ? bmin_ts_q : bmax_ts_q}),
+      .q    ({ask_valid_q, ask_win_q, ask_exp_q, ask_ts_q}),
+      .err  (ask_err)
+  );
+
+  assign query_valid = ask_valid_q;
+  assign query_src   = ask_win_q[RSF_WIN_W-1:RSF_CLASS_W];
+  assign query_ts    = ask_ts_q;
+  assign hint_set    = ask_valid_q & query_lost & ~hint_valid_q;
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + RSF_SEQ_W)
+  ) u_hint (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (hint_set | issue_skip),
+      .d    ({hint_set, ask_win_q, ask_exp_q}),
+      .q    ({hint_valid_q, hint_win_q, hint_exp_q}),
+      .err  (hint_err)
+  );
 
   // Skip to the next present cell, or to the source's next_seq
   assign ahead = row & ({RSF_WINDOW{1'b1}} << exp_q[OffsetW-1:0]);
@@ -652,15 +718,25 @@ module rsf_rob_wpipe (
             new_st[Waiting] = 1'b1;
             new_st[SinceLo+:SinceW] = now_q;
           end
-          if ((timed_out || (gap_cells && query_lost)) && !skip_hold) begin
+          if (timed_out && !skip_hold) begin
             skip = 1'b1;
-            skip_plane = ~timed_out;
             free_out = 1'b1;
             out_seq = skip_count;
             exp_n = exp_q + skip_count;
             freed_n = freed_q + skip_count;
             new_st[Waiting] = 1'b0;
           end
+        end
+      end
+      KindSkip: begin
+        if (gap && gap_cells && !skip_hold && exp_q == s2_seq) begin
+          skip = 1'b1;
+          skip_plane = 1'b1;
+          free_out = 1'b1;
+          out_seq = skip_count;
+          exp_n = exp_q + skip_count;
+          freed_n = freed_q + skip_count;
+          new_st[Waiting] = 1'b0;
         end
       end
       default: begin
@@ -746,14 +822,14 @@ module rsf_rob_wpipe (
 
   // The two writes before the current one
   rsf_preg #(
-      .WIDTH(2 * (1 + RSF_WIN_W + StateW))
+      .WIDTH(1 + RSF_WIN_W + 2 * StateW)
   ) u_hist (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({w4_ctl_q, w4_state_q, s3_valid, s3_win, s3_state_q}),
-      .q    ({w5_ctl_q, w5_state_q, w4_ctl_q, w4_state_q}),
+      .d    ({w4_state_q, s3_valid, s3_win, s3_state_q}),
+      .q    ({w5_state_q, w4_ctl_q, w4_state_q}),
       .err  (ctl_err[8])
   );
 
@@ -777,10 +853,10 @@ module rsf_rob_wpipe (
       .err  (head_err)
   );
 
-  assign tv_err       = |cmp_err;
-  assign ecc_single   = s2_valid & (state_single | copy_single);
+  assign tv_err = |cmp_err;
+  assign ecc_single = s2_valid & (state_single | copy_single);
   assign ecc_double_q = state_double_q | copy_double_q;
-  assign err          = (|ctl_err) | head_err | arb_err | state_err | copy_err;
+  assign err          = (|ctl_err) | fwd_err | ask_err | hint_err | head_err | arb_err | state_err | copy_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_wpipe = ^{rel_grant_unused, cmp_done_unused, cmp_behind_unused, cmp_equal_unused};

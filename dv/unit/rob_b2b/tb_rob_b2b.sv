@@ -14,15 +14,22 @@ module tb_rob_b2b;
   int ahead[3][8];
   int copy_ahead;
 
+  logic [6:0] hist1;
+  logic [6:0] hist2;
+  logic [6:0] upd1;
+
   always @(posedge clk) begin
     if (harness.dut.u_pipe.s2_valid) begin
       automatic int k = int'(harness.dut.u_pipe.s2_kind);
-      if (harness.dut.u_pipe.s3_valid && harness.dut.u_pipe.s3_win == harness.dut.u_pipe.s2_win) ahead[0][k]++;
-      if (harness.dut.u_pipe.w4_ctl_q == {1'b1, harness.dut.u_pipe.s2_win}) ahead[1][k]++;
-      if (harness.dut.u_pipe.w5_ctl_q == {1'b1, harness.dut.u_pipe.s2_win}) ahead[2][k]++;
-      if (harness.dut.u_pipe.copy_h1_valid && harness.dut.u_pipe.copy_h1_win == harness.dut.u_pipe.s2_win)
-        copy_ahead++;
+      automatic logic [6:0] here = {1'b1, harness.dut.u_pipe.s2_win};
+      if ({harness.dut.u_pipe.s3_valid, harness.dut.u_pipe.s3_win} == here) ahead[0][k]++;
+      if (hist1 == here) ahead[1][k]++;
+      if (hist2 == here) ahead[2][k]++;
+      if (upd1 == here) copy_ahead++;
     end
+    hist2 <= hist1;
+    hist1 <= {harness.dut.u_pipe.s3_valid, harness.dut.u_pipe.s3_win};
+    upd1  <= {bus.crd_win_upd_valid, bus.crd_win_upd_win};
   end
 
   initial begin
