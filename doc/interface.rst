@@ -1246,6 +1246,12 @@ Changes from the architecture
 * The ``GAP_TIMEOUT`` reset value is 10,240 cycles instead of 512. At 512
   cycles cells that were queued in the planes under full load were skipped
   and then dropped on arrival (`Resequencing and egress`_ gives the bound).
+* The reorder table of rsf_rob carries a (14,9) SECDED code instead of
+  parity, so a double-bit error in an entry is detected as the uncorrectable
+  fault that design review row B5 asks for.
+* A skip frees the space of the skipped sequence numbers at once, so
+  ``freed`` counts ``expected`` less the released cells not yet freed rather
+  than the first sequence number still in memory.
 * Idle credit reclaim, peer loss, receive masks with rotating control cells,
   busy-plane keepalives with a free calendar slot in every 8, the one-cycle
   pulse tolerance with countdown reload, and the mode change hold are new.
