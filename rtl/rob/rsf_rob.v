@@ -92,6 +92,7 @@ module rsf_rob (
   localparam integer OffsetW = 6;
   localparam integer CheckW = RSF_ECC_LANES * 8;
   localparam integer DrainW = RSF_HELD_W;
+  localparam [2:0] KindSync = 3'd2;
   localparam [2:0] KindArr = 3'd3;
 
   // Metadata word, a shortened (64,56) code of the (72,64) SECDED
@@ -127,7 +128,6 @@ module rsf_rob (
   // Input stage
   wire                         x0_valid;
   wire                         x0_issued;
-  wire                         x0_stamped;
   reg  [     RSF_HDR_BITS-1:0] x0_hdr;
   reg  [    RSF_CELL_BITS-1:0] x0_data;
   reg  [      RSF_PLANE_W-1:0] x0_plane;
@@ -368,7 +368,7 @@ module rsf_rob (
                       sched_full_drop;
 
   rsf_preg #(
-      .WIDTH(3)
+      .WIDTH(2)
   ) u_x0 (
       .clk(clk),
       .rst_n(rst_n),
@@ -376,10 +376,9 @@ module rsf_rob (
       .en(1'b1),
       .d({
         rx_take | (x0_valid & ~x0_done),
-        ~rx_take & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result)))),
-        ~rx_take & ~x0_done & (x0_stamped | loss_data)
+        ~rx_take & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result))))
       }),
-      .q({x0_valid, x0_issued, x0_stamped}),
+      .q({x0_valid, x0_issued}),
       .err(in_err)
   );
 
@@ -444,6 +443,7 @@ module rsf_rob (
       .hold_win            (x0_win),
       .w_pending           (w_pending_q),
       .w_win               (x0_win),
+      .w_offset            (x0_seq[OffsetW-1:0]),
       .alloc_any           (alloc_any),
       .query_valid         (query_valid),
       .query_src           (query_src),
@@ -485,8 +485,6 @@ module rsf_rob (
       .stamp_src       (spr_stamp_src),
       .stamp_plane     (spr_stamp_plane),
       .stamp_ts        (spr_stamp_ts),
-      .stamp_hold      (x0_valid & ~x0_stamped),
-      .stamp_hold_plane(x0_plane),
       .peer_upd_valid  (crd_peer_upd_valid),
       .peer_upd_peer   (crd_peer_upd_peer),
       .peer_upd_tx_mask(crd_peer_upd_tx_mask),
@@ -931,7 +929,7 @@ module rsf_rob (
     flush_fsm_err = 1'b0;
     case (flush_state_q)
       RSF_FSM_S0: begin
-        if (s3_valid && s3_kind == 3'd2) begin
+        if (s3_valid && s3_kind == KindSync) begin
           flush_row_d   = s3_flush_row;
           flush_state_d = RSF_FSM_S1;
         end

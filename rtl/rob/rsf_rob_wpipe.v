@@ -3,8 +3,8 @@
 // step) reads its window's word from the state table and the copy of the
 // credit unit's fields, works out the new word in the third stage and writes
 // it back in the fourth. A request to a window that is still in flight takes
-// the newer word from the later stages instead of the RAM. The presence bits
-// stay in flops, one 64-bit row per window, written back with the word.
+// the newer word from the later stages instead of the RAM. The 64 presence
+// bits of a window are part of its word, and only the head bits are flops.
 module rsf_rob_wpipe (
     input  wire        clk,
     input  wire        rst_n,
@@ -36,6 +36,7 @@ module rsf_rob_wpipe (
     input  wire [ 5:0] hold_win,
     input  wire        w_pending,
     input  wire [ 5:0] w_win,
+    input  wire [ 5:0] w_offset,
     input  wire        alloc_any,
     output wire        query_valid,
     output wire [ 3:0] query_src,
@@ -74,6 +75,7 @@ module rsf_rob_wpipe (
   localparam [2:0] KindArr = 3'd3;
   localparam [2:0] KindRel = 3'd4;
   localparam [2:0] KindScan = 3'd5;
+  localparam [2:0] KindSkip = 3'd6;
 
   // arrival results {accept, unsynced, window, duplicate}, none is a retry
   localparam integer ResAccept = 3;
@@ -94,7 +96,8 @@ module rsf_rob_wpipe (
   localparam integer BminOffLo = 52;
   localparam integer BminTsLo = 58;
   localparam integer BmaxTsLo = 82;
-  localparam integer StateW = 106;
+  localparam integer RowLo = 106;
+  localparam integer StateW = 170;
 
   // credit copy word {src_next, limit}
   localparam integer CopyW = 24;
@@ -108,161 +111,186 @@ module rsf_rob_wpipe (
   localparam [HeldW-1:0] OneHeld = 1;
 
   // Issue
-  wire                              issue_free;
-  wire                              issue_sync;
-  wire                              issue_arr;
-  wire                              issue_rel;
-  wire                              issue_scan;
-  wire                              issue_any;
-  reg  [                       2:0] issue_kind;
-  reg  [             RSF_WIN_W-1:0] issue_win;
-  wire [                  ArgW-1:0] issue_arg;
-  wire [           RSF_NUM_WIN-1:0] rel_req;
-  wire [           RSF_NUM_WIN-1:0] rel_busy;
-  wire [             RSF_WIN_W-1:0] rel_idx;
-  wire                              rel_any;
-  wire [           RSF_NUM_WIN-1:0] rel_grant_unused;
-  wire                              arb_err;
-  wire [             RSF_WIN_W-1:0] scan_q;
-  wire [                SinceW-1:0] now_q;
+  wire                   issue_free;
+  wire                   issue_sync;
+  wire                   issue_arr;
+  wire                   issue_rel;
+  wire                   issue_skip;
+  wire                   hint_valid_q;
+  wire [  RSF_WIN_W-1:0] hint_win_q;
+  wire [  RSF_SEQ_W-1:0] hint_exp_q;
+  wire                   hint_set;
+  wire                   hint_err;
+  wire                   ask_valid;
+  wire                   ask_valid_q;
+  wire [  RSF_WIN_W-1:0] ask_win_q;
+  wire [  RSF_SEQ_W-1:0] ask_exp_q;
+  wire [           23:0] ask_ts_q;
+  wire                   ask_err;
+  wire [            4:0] fwd_q;
+  wire                   fwd_err;
+  wire                   issue_scan;
+  wire                   issue_any;
+  reg  [            2:0] issue_kind;
+  reg  [  RSF_WIN_W-1:0] issue_win;
+  wire [       ArgW-1:0] issue_arg;
+  wire [RSF_NUM_WIN-1:0] rel_req;
+  wire [RSF_NUM_WIN-1:0] rel_busy;
+  wire [  RSF_WIN_W-1:0] rel_idx;
+  wire                   rel_any;
+  wire [RSF_NUM_WIN-1:0] rel_grant_unused;
+  wire                   arb_err;
+  wire [  RSF_WIN_W-1:0] scan_q;
+  wire [     SinceW-1:0] now_q;
 
   // Stages
-  wire [                  CtlW-1:0] s1_ctl_q;
-  wire [                  CtlW-1:0] s2_ctl_q;
-  reg  [                  ArgW-1:0] s1_arg_q;
-  reg  [                  ArgW-1:0] s2_arg_q;
-  wire                              s1_valid;
-  wire [                       2:0] s1_kind;
-  wire [             RSF_WIN_W-1:0] s1_win;
-  wire                              s2_valid;
-  wire [                       2:0] s2_kind;
-  wire [             RSF_WIN_W-1:0] s2_win;
-  wire [                      11:0] s2_seq;
-  wire [                       2:0] s2_epoch_arg;
-  wire [                      23:0] s2_ts;
+  wire [       CtlW-1:0] s1_ctl_q;
+  wire [       CtlW-1:0] s2_ctl_q;
+  reg  [       ArgW-1:0] s1_arg_q;
+  reg  [       ArgW-1:0] s2_arg_q;
+  wire                   s1_valid;
+  wire [            2:0] s1_kind;
+  wire [  RSF_WIN_W-1:0] s1_win;
+  wire                   s2_valid;
+  wire [            2:0] s2_kind;
+  wire [  RSF_WIN_W-1:0] s2_win;
+  wire [           11:0] s2_seq;
+  wire [            2:0] s2_epoch_arg;
+  wire [           23:0] s2_ts;
 
   // Tables
-  wire [                StateW-1:0] state_rdata;
-  wire                              state_single;
-  wire                              state_double_q;
-  wire                              state_err;
-  wire [                 CopyW-1:0] copy_rdata;
-  wire                              copy_single;
-  wire                              copy_double_q;
-  wire                              copy_err;
-  wire [                 CopyW-1:0] copy_wdata;
-  wire                              copy_h1_valid;
-  wire                              copy_h2_valid;
-  wire [             RSF_WIN_W-1:0] copy_h1_win;
-  wire [             RSF_WIN_W-1:0] copy_h2_win;
-  wire [                 CopyW-1:0] copy_h1_data;
-  wire [                 CopyW-1:0] copy_h2_data;
+  wire [     StateW-1:0] state_rdata;
+  wire                   state_single;
+  wire                   state_double_q;
+  wire                   state_err;
+  wire [      CopyW-1:0] copy_rdata;
+  wire                   copy_single;
+  wire                   copy_double_q;
+  wire                   copy_err;
+  wire [      CopyW-1:0] copy_wdata;
+  wire                   copy_h1_valid;
+  wire [  RSF_WIN_W-1:0] copy_h1_win;
+  wire [      CopyW-1:0] copy_h1_data;
+  wire [      CopyW-1:0] copy_h2_data;
 
   // Write-back history
-  wire [                StateW-1:0] s3_state_q;
-  wire [                StateW-1:0] w4_state_q;
-  wire [                StateW-1:0] w5_state_q;
-  wire [               RSF_WIN_W:0] w4_ctl_q;
-  wire [               RSF_WIN_W:0] w5_ctl_q;
+  wire [     StateW-1:0] s3_state_q;
+  wire [     StateW-1:0] w4_state_q;
+  wire [     StateW-1:0] w5_state_q;
+  wire [    RSF_WIN_W:0] w4_ctl_q;
 
   // Flop state
-  wire [RSF_NUM_WIN*RSF_WINDOW-1:0] present_bus;
-  wire [           RSF_NUM_WIN-1:0] present_err;
-  wire [           RSF_NUM_WIN-1:0] head_q;
-  reg  [           RSF_NUM_WIN-1:0] head_d;
-  wire [           RSF_NUM_WIN-1:0] synced_q;
-  reg  [           RSF_NUM_WIN-1:0] synced_d;
-  wire [            RSF_WINDOW-1:0] s3_row_q;
-  wire                              s3_head_q;
-  wire                              s3_sync_q;
-  wire [            RSF_WINDOW-1:0] s3_flush_row_q;
-  wire                              head_err;
+  wire [RSF_NUM_WIN-1:0] head_q;
+  reg  [RSF_NUM_WIN-1:0] head_d;
+  wire [RSF_NUM_WIN-1:0] synced_q;
+  reg  [RSF_NUM_WIN-1:0] synced_d;
+  wire                   s3_head_q;
+  wire                   s3_sync_q;
+  wire [ RSF_WINDOW-1:0] s3_flush_row_q;
+  wire                   head_err;
 
   // Compute
-  reg  [                StateW-1:0] st;
-  reg  [                 CopyW-1:0] cp;
-  reg  [            RSF_WINDOW-1:0] row;
-  wire                              syn;
-  wire [             RSF_SEQ_W-1:0] exp_q;
-  wire [             RSF_SEQ_W-1:0] freed_q;
-  wire [                       2:0] epoch_q;
-  wire [                 HeldW-1:0] held_q;
-  wire                              waiting_q;
-  wire [                SinceW-1:0] since_q;
-  wire                              bmin_valid_q;
-  wire [               OffsetW-1:0] bmin_off_q;
-  wire [                      23:0] bmin_ts_q;
-  wire [                      23:0] bmax_ts_q;
-  wire [             RSF_SEQ_W-1:0] limit_q;
-  wire [             RSF_SEQ_W-1:0] src_next_q;
-  wire                              head_bit;
-  wire [             RSF_SEQ_W-1:0] seq_exp_diff;
-  wire [             RSF_SEQ_W-1:0] limit_exp_diff;
-  wire [             RSF_SEQ_W-1:0] seq_freed_diff;
-  wire [             RSF_SEQ_W-1:0] src_diff;
-  wire                              src_behind;
-  wire                              src_equal;
-  wire                              in_range;
-  wire                              rel_block;
-  wire [                      23:0] stamp_diff;
-  wire                              stamp_newer;
-  wire [            RSF_WINDOW-1:0] ahead;
-  wire [            RSF_WINDOW-1:0] pick;
-  wire [               OffsetW-1:0] pick_idx;
-  wire [               OffsetW-1:0] gap_dist;
-  wire [               OffsetW-1:0] new_off;
-  wire [               OffsetW-1:0] bmin_dist;
-  wire [                SinceW-1:0] elapsed;
-  wire                              gap_cells;
-  wire                              gap_source;
-  wire                              gap;
-  wire                              timed_out;
-  wire                              skip_hold;
-  wire [             RSF_SEQ_W-1:0] skip_count;
-  reg  [                StateW-1:0] new_st;
-  reg  [            RSF_WINDOW-1:0] new_row;
-  reg  [                       3:0] arr_result;
-  reg                               release_cell;
-  reg                               skip;
-  reg                               skip_plane;
-  reg                               free_out;
-  reg                               drain_dec;
-  reg  [                       9:0] drain_add;
-  reg  [             RSF_SEQ_W-1:0] out_seq;
-  reg  [             RSF_SEQ_W-1:0] exp_n;
-  reg  [             RSF_SEQ_W-1:0] freed_n;
-  reg  [                 HeldW-1:0] held_n;
-  reg  [            RSF_WINDOW-1:0] bit_seq;
-  reg  [            RSF_WINDOW-1:0] bit_exp;
-  wire [                       3:0] cmp_err;
-  wire [                       3:0] cmp_done_unused;
-  wire [                       2:0] cmp_behind_unused;
-  wire [                       2:0] cmp_equal_unused;
-  wire [                       8:0] ctl_err;
+  reg  [     StateW-1:0] st;
+  reg  [      CopyW-1:0] cp;
+  reg  [ RSF_WINDOW-1:0] row;
+  wire                   syn;
+  wire [  RSF_SEQ_W-1:0] exp_q;
+  wire [  RSF_SEQ_W-1:0] freed_q;
+  wire [            2:0] epoch_q;
+  wire [      HeldW-1:0] held_q;
+  wire                   waiting_q;
+  wire [     SinceW-1:0] since_q;
+  wire                   bmin_valid_q;
+  wire [    OffsetW-1:0] bmin_off_q;
+  wire [           23:0] bmin_ts_q;
+  wire [           23:0] bmax_ts_q;
+  wire [  RSF_SEQ_W-1:0] limit_q;
+  wire [  RSF_SEQ_W-1:0] src_next_q;
+  wire                   head_bit;
+  wire [  RSF_SEQ_W-1:0] seq_exp_diff;
+  wire [  RSF_SEQ_W-1:0] limit_exp_diff;
+  wire [  RSF_SEQ_W-1:0] seq_freed_diff;
+  wire [  RSF_SEQ_W-1:0] src_diff;
+  wire                   src_behind;
+  wire                   src_equal;
+  wire                   in_range;
+  wire                   rel_block;
+  wire [           23:0] stamp_diff;
+  wire                   stamp_newer;
+  wire [ RSF_WINDOW-1:0] ahead;
+  wire [ RSF_WINDOW-1:0] pick;
+  wire [    OffsetW-1:0] pick_idx;
+  wire [    OffsetW-1:0] gap_dist;
+  wire [    OffsetW-1:0] new_off;
+  wire [    OffsetW-1:0] bmin_dist;
+  wire [     SinceW-1:0] elapsed;
+  wire                   gap_cells;
+  wire                   gap_source;
+  wire                   gap;
+  wire                   timed_out;
+  wire                   skip_hold;
+  wire [  RSF_SEQ_W-1:0] skip_count;
+  reg  [     StateW-1:0] new_st;
+  reg  [ RSF_WINDOW-1:0] new_row;
+  reg  [            3:0] arr_result;
+  reg                    release_cell;
+  reg                    skip;
+  reg                    skip_plane;
+  reg                    free_out;
+  reg                    drain_dec;
+  reg  [            9:0] drain_add;
+  reg  [  RSF_SEQ_W-1:0] out_seq;
+  reg  [  RSF_SEQ_W-1:0] exp_n;
+  reg  [  RSF_SEQ_W-1:0] freed_n;
+  reg  [      HeldW-1:0] held_n;
+  reg  [ RSF_WINDOW-1:0] bit_seq;
+  reg  [ RSF_WINDOW-1:0] bit_exp;
+  wire [            3:0] cmp_err;
+  wire [            3:0] cmp_done_unused;
+  wire [            2:0] cmp_behind_unused;
+  wire [            2:0] cmp_equal_unused;
+  wire [            8:0] ctl_err;
 
-  function automatic [OffsetW-1:0] lowest_index;
-    input [RSF_WINDOW-1:0] bits;
-    reg     [RSF_WINDOW-1:0] one_hot;
-    integer                  k;
+  // Lowest set bit as a two-level tree of eight groups, which avoids the
+  // 64-bit carry chain of bits & -bits in stage 2
+  function automatic [2:0] lowest_of_eight;
+    input [7:0] bits;
+    integer k;
     begin
-      one_hot      = bits & (~bits + 1'b1);
-      lowest_index = {OffsetW{1'b0}};
-      for (k = 0; k < RSF_WINDOW; k = k + 1) begin
-        lowest_index = lowest_index | ({OffsetW{one_hot[k]}} & k[OffsetW-1:0]);
+      lowest_of_eight = 3'd0;
+      for (k = 7; k >= 0; k = k - 1) begin
+        if (bits[k]) begin
+          lowest_of_eight = k[2:0];
+        end
       end
     end
   endfunction
 
+  function automatic [OffsetW-1:0] lowest_index;
+    input [RSF_WINDOW-1:0] bits;
+    reg     [7:0] group_any;
+    reg     [2:0] group;
+    integer       g;
+    begin
+      for (g = 0; g < 8; g = g + 1) begin
+        group_any[g] = |bits[g*8+:8];
+      end
+      group        = lowest_of_eight(group_any);
+      lowest_index = {group, lowest_of_eight(bits[group*8+:8])};
+    end
+  endfunction
+
   // Issue, frees first because they have no backpressure
-  assign rel_req    = head_q & ~rel_busy;
+  assign rel_req = head_q & ~rel_busy;
   assign issue_free = free_valid;
   assign issue_sync = ~free_valid & sync_valid;
-  assign issue_arr  = ~free_valid & ~sync_valid & arr_valid;
-  assign issue_rel  = ~free_valid & ~sync_valid & ~arr_valid & rel_any & rel_allow;
-  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~rel_any & rel_allow;
-  assign issue_any  = issue_free | issue_sync | issue_arr | issue_rel | issue_scan;
-  assign sync_take  = issue_sync;
-  assign arr_take   = issue_arr;
+  assign issue_arr = ~free_valid & ~sync_valid & arr_valid;
+  assign issue_skip = ~free_valid & ~sync_valid & ~arr_valid & hint_valid_q & rel_allow;
+  assign issue_rel = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & rel_any & rel_allow;
+  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & ~rel_any & rel_allow;
+  assign issue_any = issue_free | issue_sync | issue_arr | issue_skip | issue_rel | issue_scan;
+  assign sync_take = issue_sync;
+  assign arr_take = issue_arr;
 
   always @* begin
     issue_kind = KindNone;
@@ -276,6 +304,9 @@ module rsf_rob_wpipe (
     end else if (issue_arr) begin
       issue_kind = KindArr;
       issue_win  = arr_win;
+    end else if (issue_skip) begin
+      issue_kind = KindSkip;
+      issue_win  = hint_win_q;
     end else if (issue_rel) begin
       issue_kind = KindRel;
       issue_win  = rel_idx;
@@ -285,7 +316,9 @@ module rsf_rob_wpipe (
   end
 
   assign issue_arg = {
-    arr_ts, issue_free ? free_epoch : sync_epoch, issue_sync ? sync_seq : arr_seq
+    arr_ts,
+    issue_free ? free_epoch : sync_epoch,
+    issue_sync ? sync_seq : issue_skip ? hint_exp_q : arr_seq
   };
 
   rsf_rr_arb #(
@@ -359,9 +392,9 @@ module rsf_rob_wpipe (
     end
   endgenerate
 
-  assign inflight = {1'b0, s1_valid && (s1_kind == KindRel || s1_kind == KindScan)} +
-                    {1'b0, s2_valid && (s2_kind == KindRel || s2_kind == KindScan)} +
-                    {1'b0, s3_valid && (s3_kind == KindRel || s3_kind == KindScan)};
+  assign inflight = {1'b0, s1_valid && (s1_kind == KindRel || s1_kind >= KindScan)} +
+                    {1'b0, s2_valid && (s2_kind == KindRel || s2_kind >= KindScan)} +
+                    {1'b0, s3_valid && (s3_kind == KindRel || s3_kind >= KindScan)};
 
   // State table
   rsf_rob_tab #(
@@ -405,25 +438,23 @@ module rsf_rob_wpipe (
 
   // The last two updates, which a read two cycles old has not seen
   rsf_preg #(
-      .WIDTH(2 * (1 + RSF_WIN_W + CopyW))
+      .WIDTH(1 + RSF_WIN_W + 2 * CopyW)
   ) u_copy_hist (
       .clk(clk),
       .rst_n(rst_n),
       .lat(lat),
       .en(1'b1),
-      .d({
-        copy_h1_valid, copy_h1_win, copy_h1_data, crd_win_upd_valid, crd_win_upd_win, copy_wdata
-      }),
-      .q({copy_h2_valid, copy_h2_win, copy_h2_data, copy_h1_valid, copy_h1_win, copy_h1_data}),
+      .d({copy_h1_data, crd_win_upd_valid, crd_win_upd_win, copy_wdata}),
+      .q({copy_h2_data, copy_h1_valid, copy_h1_win, copy_h1_data}),
       .err(ctl_err[3])
   );
 
   always @* begin
     cp = copy_rdata;
-    if (copy_h2_valid && copy_h2_win == s2_win) begin
+    if (fwd_q[0]) begin
       cp = copy_h2_data;
     end
-    if (copy_h1_valid && copy_h1_win == s2_win) begin
+    if (fwd_q[1]) begin
       cp = copy_h1_data;
     end
   end
@@ -450,22 +481,39 @@ module rsf_rob_wpipe (
   // Forwarding from the three writes a two-cycle-old read has missed
   always @* begin
     st = state_rdata;
-    if (w5_ctl_q[RSF_WIN_W] && w5_ctl_q[RSF_WIN_W-1:0] == s2_win) begin
+    if (fwd_q[2]) begin
       st = w5_state_q;
     end
-    if (w4_ctl_q[RSF_WIN_W] && w4_ctl_q[RSF_WIN_W-1:0] == s2_win) begin
+    if (fwd_q[3]) begin
       st = w4_state_q;
     end
-    if (s3_valid && s3_win == s2_win) begin
+    if (fwd_q[4]) begin
       st = s3_state_q;
     end
   end
 
+  // Which later stage holds the same window, worked out a cycle ahead so
+  // the wide selects of stage 2 come straight from flops
+  rsf_preg #(
+      .WIDTH(5)
+  ) u_fwd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        s2_valid && s2_win == s1_win,
+        s3_valid && s3_win == s1_win,
+        w4_ctl_q == {1'b1, s1_win},
+        crd_win_upd_valid && crd_win_upd_win == s1_win,
+        copy_h1_valid && copy_h1_win == s1_win
+      }),
+      .q(fwd_q),
+      .err(fwd_err)
+  );
+
   always @* begin
-    row = present_bus[s2_win*RSF_WINDOW+:RSF_WINDOW];
-    if (s3_valid && s3_win == s2_win) begin
-      row = s3_row_q;
-    end
+    row = st[RowLo+:RSF_WINDOW];
   end
 
   assign syn          = synced_q[s2_win];
@@ -546,9 +594,10 @@ module rsf_rob_wpipe (
 
   assign in_range = (seq_exp_diff < limit_exp_diff) && (seq_freed_diff < WindowSize);
 
-  // A release waits while the cell's memory write is still open
-  assign rel_block   = (w_pending && w_win == s2_win) ||
-                       (s3_valid && s3_arr_result[ResAccept] && s3_win == s2_win);
+  // A release waits while the head cell's memory write is still open
+  assign rel_block = (w_pending && w_win == s2_win && w_offset == exp_q[OffsetW-1:0]) ||
+                     (s3_valid && s3_arr_result[ResAccept] && s3_win == s2_win &&
+                      s3_seq[OffsetW-1:0] == exp_q[OffsetW-1:0]);
 
   assign stamp_diff = s2_ts - bmax_ts_q;
   assign stamp_newer = ~stamp_diff[23] & (|stamp_diff);
@@ -565,9 +614,39 @@ module rsf_rob_wpipe (
   // A cell of this window already taken in may fill the gap, so it is not skipped
   assign skip_hold = hold_valid && hold_win == s2_win;
 
-  assign query_valid = s2_valid && s2_kind == KindScan && gap_cells;
-  assign query_src = s2_win[RSF_WIN_W-1:RSF_CLASS_W];
-  assign query_ts = bmin_valid_q ? bmin_ts_q : bmax_ts_q;
+  // The plane-order question is asked one cycle after the scan step, and a
+  // lost gap comes back as a skip request, which keeps the stamp compares
+  // out of the stage 2 path.
+  assign ask_valid = s2_valid && s2_kind == KindScan && gap && gap_cells && !skip_hold;
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + RSF_SEQ_W + 24)
+  ) u_ask (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({ask_valid, s2_win, exp_q, bmin_valid_q ? bmin_ts_q : bmax_ts_q}),
+      .q    ({ask_valid_q, ask_win_q, ask_exp_q, ask_ts_q}),
+      .err  (ask_err)
+  );
+
+  assign query_valid = ask_valid_q;
+  assign query_src   = ask_win_q[RSF_WIN_W-1:RSF_CLASS_W];
+  assign query_ts    = ask_ts_q;
+  assign hint_set    = ask_valid_q & query_lost & ~hint_valid_q;
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W + RSF_SEQ_W)
+  ) u_hint (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (hint_set | issue_skip),
+      .d    ({hint_set, ask_win_q, ask_exp_q}),
+      .q    ({hint_valid_q, hint_win_q, hint_exp_q}),
+      .err  (hint_err)
+  );
 
   // Skip to the next present cell, or to the source's next_seq
   assign ahead = row & ({RSF_WINDOW{1'b1}} << exp_q[OffsetW-1:0]);
@@ -655,15 +734,25 @@ module rsf_rob_wpipe (
             new_st[Waiting] = 1'b1;
             new_st[SinceLo+:SinceW] = now_q;
           end
-          if ((timed_out || (gap_cells && query_lost)) && !skip_hold) begin
+          if (timed_out && !skip_hold) begin
             skip = 1'b1;
-            skip_plane = ~timed_out;
             free_out = 1'b1;
             out_seq = skip_count;
             exp_n = exp_q + skip_count;
             freed_n = freed_q + skip_count;
             new_st[Waiting] = 1'b0;
           end
+        end
+      end
+      KindSkip: begin
+        if (gap && gap_cells && !skip_hold && exp_q == s2_seq) begin
+          skip = 1'b1;
+          skip_plane = 1'b1;
+          free_out = 1'b1;
+          out_seq = skip_count;
+          exp_n = exp_q + skip_count;
+          freed_n = freed_q + skip_count;
+          new_st[Waiting] = 1'b0;
         end
       end
       default: begin
@@ -673,6 +762,7 @@ module rsf_rob_wpipe (
     new_st[ExpLo+:RSF_SEQ_W]   = exp_n;
     new_st[FreedLo+:RSF_SEQ_W] = freed_n;
     new_st[HeldLo+:HeldW]      = held_n;
+    new_st[RowLo+:RSF_WINDOW]  = new_row;
   end
 
   // Stage 3, write back and results
@@ -721,14 +811,14 @@ module rsf_rob_wpipe (
   );
 
   rsf_preg #(
-      .WIDTH(StateW + RSF_WINDOW)
+      .WIDTH(StateW)
   ) u_s3_state (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (s2_valid),
-      .d    ({new_st, new_row}),
-      .q    ({s3_state_q, s3_row_q}),
+      .d    (new_st),
+      .q    (s3_state_q),
       .err  (ctl_err[6])
   );
 
@@ -748,34 +838,18 @@ module rsf_rob_wpipe (
 
   // The two writes before the current one
   rsf_preg #(
-      .WIDTH(2 * (1 + RSF_WIN_W + StateW))
+      .WIDTH(1 + RSF_WIN_W + 2 * StateW)
   ) u_hist (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({w4_ctl_q, w4_state_q, s3_valid, s3_win, s3_state_q}),
-      .q    ({w5_ctl_q, w5_state_q, w4_ctl_q, w4_state_q}),
+      .d    ({w4_state_q, s3_valid, s3_win, s3_state_q}),
+      .q    ({w5_state_q, w4_ctl_q, w4_state_q}),
       .err  (ctl_err[8])
   );
 
-  // Presence rows and head bits
-  generate
-    for (w = 0; w < RSF_NUM_WIN; w = w + 1) begin : g_row
-      rsf_preg #(
-          .WIDTH(RSF_WINDOW)
-      ) u_present (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .lat  (lat),
-          .en   (s3_valid && s3_win == w),
-          .d    (s3_row_q),
-          .q    (present_bus[w*RSF_WINDOW+:RSF_WINDOW]),
-          .err  (present_err[w])
-      );
-    end
-  endgenerate
-
+  // Head bits, the window's expected cell is present
   always @* begin
     head_d = head_q;
     if (s3_valid) begin
@@ -795,10 +869,10 @@ module rsf_rob_wpipe (
       .err  (head_err)
   );
 
-  assign tv_err       = |cmp_err;
-  assign ecc_single   = s2_valid & (state_single | copy_single);
+  assign tv_err = |cmp_err;
+  assign ecc_single = s2_valid & (state_single | copy_single);
   assign ecc_double_q = state_double_q | copy_double_q;
-  assign err          = (|ctl_err) | (|present_err) | head_err | arb_err | state_err | copy_err;
+  assign err          = (|ctl_err) | fwd_err | ask_err | hint_err | head_err | arb_err | state_err | copy_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_wpipe = ^{rel_grant_unused, cmp_done_unused, cmp_behind_unused, cmp_equal_unused};
