@@ -496,7 +496,9 @@ module rsf_spr (
   assign ka_valid     = (grant_action == ActKeepalive) ? head_grant : {Planes{1'b0}};
 
   // Output stage toward rob and crd
-  assign out_load     = grant_any && ((grant_action == ActData) || (grant_action == ActCtrl));
+  // The output registers take the granted head whenever the stage is free,
+  // which keeps the arbiter off their enable. The valid flags say what counts.
+  assign out_load     = out_free;
   assign out_valid_d  = (grant_any && (grant_action == ActData)) || (out_valid_q && !rob_rx_ready);
   assign ctl_valid_d  = grant_any && (grant_action == ActCtrl);
 

@@ -68,13 +68,21 @@ module rsf_spr_sel (
   localparam [RSF_PHASE_W-1:0] PrepPhase1 = DecidePhase1 - 1'b1;
   localparam [RSF_PHASE_W-1:0] PrepPhase2 = DecidePhase2 - 1'b1;
   localparam [RSF_PHASE_W-1:0] PrepPhase3 = DecidePhase3 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] EarlyPhase0 = PrepPhase0 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] EarlyPhase1 = PrepPhase1 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] EarlyPhase2 = PrepPhase2 - 1'b1;
+  localparam [RSF_PHASE_W-1:0] EarlyPhase3 = PrepPhase3 - 1'b1;
   localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 6;
   localparam integer EntryValidBit = 6;
   localparam [LenW-1:0] LenOne = 1;
 
   // Slot decision
+  wire                          early_now;
+  reg     [    RSF_PLANE_W-1:0] early_plane;
+  wire                          early_q;
   wire                          prep_now;
-  reg     [    RSF_PLANE_W-1:0] prep_plane;
+  wire    [    RSF_PLANE_W-1:0] prep_plane;
+  reg     [    RSF_PHASE_W-1:0] prep_phase;
   wire                          prep_sched;
   wire                          prep_sched_path;
   wire                          prep_data;
@@ -189,32 +197,56 @@ module rsf_spr_sel (
   wire                          pop_s4;
   wire    [         StageW-1:0] stage_s1_next;
   wire    [         StageW-1:0] stage_s2_next;
-  wire    [               13:0] err_vec;
+  wire    [               14:0] err_vec;
   integer                       class_index;
   integer                       open_index;
+
+  // Early cycle, two before each decision
+  assign early_now = (cal_phase == EarlyPhase0) || (cal_phase == EarlyPhase1) ||
+                     (cal_phase == EarlyPhase2) || (cal_phase == EarlyPhase3);
+
+  always @* begin
+    if (cal_phase == EarlyPhase1) begin
+      early_plane = 2'd1;
+    end else if (cal_phase == EarlyPhase2) begin
+      early_plane = 2'd2;
+    end else if (cal_phase == EarlyPhase3) begin
+      early_plane = 2'd3;
+    end else begin
+      early_plane = 2'd0;
+    end
+  end
+
+  // The calendar entry of a slot holds from long before the slot, so we
+  // pick it out here
+  rsf_preg #(
+      .WIDTH(1 + RSF_PLANE_W + RSF_CAL_ENTRY_W)
+  ) u_early (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({early_now, early_plane, cal_entry[RSF_CAL_ENTRY_W*early_plane+:RSF_CAL_ENTRY_W]}),
+      .q    ({early_q, prep_plane, entry}),
+      .err  (err_vec[14])
+  );
 
   // Preparation cycle, one before each decision. Everything that comes from
   // slow state is judged here for the plane about to decide, which keeps the
   // decision itself short. What is judged a cycle early can only lag, and a
   // lag only ever withholds a cell, except for the link credit, which is
   // checked in the decision cycle.
-  assign prep_now = (cal_phase == PrepPhase0) || (cal_phase == PrepPhase1) ||
-                    (cal_phase == PrepPhase2) || (cal_phase == PrepPhase3);
+  assign prep_now = early_q && (cal_phase == prep_phase);
 
   always @* begin
-    if (cal_phase == PrepPhase1) begin
-      prep_plane = 2'd1;
-    end else if (cal_phase == PrepPhase2) begin
-      prep_plane = 2'd2;
-    end else if (cal_phase == PrepPhase3) begin
-      prep_plane = 2'd3;
-    end else begin
-      prep_plane = 2'd0;
-    end
+    case (prep_plane)
+      2'd1: prep_phase = PrepPhase1;
+      2'd2: prep_phase = PrepPhase2;
+      2'd3: prep_phase = PrepPhase3;
+      default: prep_phase = PrepPhase0;
+    endcase
   end
 
-  // Calendar entry of the slot about to start
-  assign entry = cal_entry[RSF_CAL_ENTRY_W*prep_plane+:RSF_CAL_ENTRY_W];
   assign entry_dest = entry[RSF_EP_W-1:0];
   assign entry_voq = {entry_dest, entry[RSF_EP_W+:RSF_CLASS_W]};
 
