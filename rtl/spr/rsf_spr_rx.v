@@ -206,11 +206,13 @@ module rsf_spr_rx (
   assign commit = write_ok && (beat_last || burst_short);
   assign commit_flags = {beat_last, hdr_ok_q, crc_last == pl_rx_data[RSF_LINK_W-1:HalfW]};
 
-  // Assembly of the arriving cell
-  assign asm_shift = pl_rx_valid && write_ok && (beat_q >= FirstPayloadBeat);
+  // Assembly of the arriving cell. A flush clears the occupancy flags, so
+  // the data registers need only the burst's own discard flag, which keeps
+  // the plane state off their enables.
+  assign asm_shift = pl_rx_valid && !discard_q && (beat_q >= FirstPayloadBeat);
 
   always @(posedge clk) begin
-    if (beat_hdr_lo && write_ok) begin
+    if (beat_hdr_lo && !discard_q) begin
       asm_hdr_q <= {hdr_hi_q, pl_rx_data};
     end
     if (asm_shift) begin

@@ -1,6 +1,7 @@
-// Slot selector for the four plane transmitters. We decide one cycle before
-// each slot start, pop in the slot start cycle, and the choice travels down a
-// short pipeline to the load three cycles later. A slot carries its calendar's
+// Slot selector for the four plane transmitters. We judge the slow inputs
+// two cycles before each slot start, decide one cycle before it, pop in the
+// slot start cycle, and the choice travels down a short pipeline to the load
+// three cycles later. A slot carries its calendar's
 // scheduled cell first, then an urgent keepalive, a control cell, the next
 // cell of the credit packet in progress, or an idle keepalive. Credit packets
 // start only on a go from rsf_crd, and one go is outstanding at a time.
