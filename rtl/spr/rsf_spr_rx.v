@@ -78,6 +78,8 @@ module rsf_spr_rx (
   wire [     RSF_TMO_W-1:0] silence_q;
   wire [     RSF_TMO_W-1:0] silence_d;
   wire                      readvertise;
+  wire                      quiet_q;
+  wire                      silent_q;
 
   wire                      flush;
   wire                      in_burst;
@@ -92,7 +94,7 @@ module rsf_spr_rx (
   wire [    RSF_LINK_W-1:0] crc_chunk;
   wire [              15:0] crc_word;
   wire [              15:0] crc_last;
-  wire [               9:0] err_vec;
+  wire [              10:0] err_vec;
 
   assign flush       = link_restart | ~csr_enable;
   assign in_burst    = (beat_q != {BeatW{1'b0}});
@@ -278,10 +280,9 @@ module rsf_spr_rx (
   assign head_hdr_ok = head_flags_q[1];
   assign head_crc16_ok = head_flags_q[0];
 
-  // Silence timer
-  assign rx_quiet = (silence_q >= csr_ka_period);
-  assign rx_silent = (silence_q >= csr_ka_timeout);
-  assign readvertise = plane_down && rx_silent;
+  // Silence timer. The compares are taken on the next count and registered,
+  // which gives the same flags a cycle sooner in the path to the plane state.
+  assign readvertise = plane_down && silent_q;
   assign silence_d = (pl_rx_valid || !csr_enable || readvertise) ? {RSF_TMO_W{1'b0}} :
                      (silence_q == TimerMax) ? silence_q : silence_q + 1'b1;
 
@@ -296,6 +297,21 @@ module rsf_spr_rx (
       .q    (silence_q),
       .err  (err_vec[7])
   );
+
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_silence_flags (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({silence_d >= csr_ka_period, silence_d >= csr_ka_timeout}),
+      .q    ({quiet_q, silent_q}),
+      .err  (err_vec[10])
+  );
+
+  assign rx_quiet  = quiet_q;
+  assign rx_silent = silent_q;
 
   // Credit return. We advertise the whole buffer after enable, at a link
   // restart and at every silence timeout while the plane is down.

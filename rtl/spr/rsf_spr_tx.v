@@ -71,6 +71,7 @@ module rsf_spr_tx (
   reg  [RSF_LINK_CRD_W-1:0] credit_d;
   wire [     RSF_TMO_W-1:0] stall_timer_q;
   wire [     RSF_TMO_W-1:0] stall_timer_d;
+  wire                      stall_q;
   wire [     RSF_TMO_W-1:0] ka_timer_q;
   wire [     RSF_TMO_W-1:0] ka_timer_d;
   wire [     RSF_TMO_W-1:0] ka_count_q;
@@ -78,7 +79,7 @@ module rsf_spr_tx (
   wire                      payload_next;
   reg  [    RSF_LINK_W-1:0] beat_data;
   reg  [    RSF_LINK_W-1:0] data_q;
-  wire [               7:0] err_vec;
+  wire [               8:0] err_vec;
 
   // Beat counter
   always @* begin
@@ -268,7 +269,19 @@ module rsf_spr_tx (
       .err  (err_vec[4])
   );
 
-  assign tx_stall = (stall_timer_q >= csr_ka_timeout);
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_stall (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (stall_timer_d >= csr_ka_timeout),
+      .q    (stall_q),
+      .err  (err_vec[8])
+  );
+
+  assign tx_stall = stall_q;
 
   // Keepalive period timer and count
   assign ka_timer_d = (load && load_keepalive) ? {RSF_TMO_W{1'b0}} :
