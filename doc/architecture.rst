@@ -215,6 +215,133 @@ Configuration and safety
    a sticky status per unit and class and raises ``fault``. With fail-silent
    set, rsf_sm forces the plane transmitters and both host ports inactive.
 
+Planes and spraying
+-------------------
+
+rsf_spr holds the four plane links. Each plane has a transmitter
+(``rsf_spr_tx``), a receiver (``rsf_spr_rx``) and an up/down state machine
+(``rsf_spr_health``). One selector (``rsf_spr_sel``) decides what every slot
+carries, and ``rsf_spr`` itself builds the headers, frames control cells and
+hands received cells on.
+
+Every slot of plane p goes through the same short pipeline, counted from the
+slot start S at phase 4p. Because the planes are 4 cycles apart, two planes
+never load or start a cell in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - S - 2
+     - The slow inputs are judged for the plane: its calendar entry against
+       the VOQ summaries, the plane and receive masks, the keepalive timers
+   * - S - 1
+     - With the link credit and the control request of this cycle, the
+       selector picks a scheduled cell, a keepalive, a control cell or the
+       next credit cell
+   * - S
+     - Pop toward rsf_ing, and the scheduled sequence number is read and
+       written back
+   * - S + 3
+     - rsf_ing returns the cell, the header is built and the cell is loaded
+       into the transmitter
+   * - S + 4
+     - Beat 0 is on the wire, which is the cycle of the stamp
+   * - S + 5
+     - Beat 1 carries the stamp's low bits and the CRC-8
+
+Credit packets
+   The selector keeps the packet in progress (VOQ, next sequence number,
+   cells left) and one more packet that rsf_crd has already charged. When no
+   go is outstanding and no charged packet waits, it picks a VOQ that
+   ``crd_voq_elig`` and ``ing_voq_nonempty`` mark, whose head is not
+   scheduled, whose destination has an active plane in its receive mask, and
+   that is not the packet in progress. These candidates are registered, and
+   two pickers (``rsf_spr_pick``) choose among them, GC before BE. Each
+   picker is a round robin over eight groups of eight VOQs (two destinations
+   each) and a round robin inside every group, which keeps the carry chains
+   of the arbiters short. The answer comes exactly ``RSF_GO_LAT`` cycles
+   after ``spr_go_valid``, and an ok becomes the packet in progress or waits
+   behind it. The hints can lag, so a refusal only costs the round trip. A
+   credit cell takes the next slot of any plane that is active and in the
+   destination's receive mask, and its number is ``crd_go_seq`` plus its
+   index in the packet.
+
+Scheduled cells
+   The calendar entry of the plane (``cal_entry``) names the VOQ. The
+   summaries ``ing_voq_sched`` and ``ing_voq_nonempty`` lag a pop by a few
+   cycles and need not show the rest of a packet that has started, so we
+   track three things ourselves to never pop an empty VOQ. A VOQ with a pop
+   still in flight is skipped, except that the EOP flag of a cell returning
+   in the decision cycle decides for its VOQ. A 64-bit vector marks
+   scheduled packets in progress, set by a returned cell without EOP and
+   cleared by its EOP. A VOQ whose packet has just ended rests for four more
+   cycles. The scheduled sequence numbers live in a 64-word table of 12 bits
+   and parity, with one written bit per word that is cleared while the
+   endpoint is disabled, so every flow starts at 0. The word is read and
+   written back in the pop cycle. Scheduled pops are at least four cycles
+   apart, so the table needs no forwarding.
+
+Transmitter
+   The payload goes into a 544-bit shift register that shifts in every cycle,
+   so it needs no hold multiplexer, and its spare bottom word covers the
+   cycle of beat 1. Every beat is registered before the pins. Beat 0 therefore
+   carries the stamp's high byte predicted one cycle ahead (``cal_time[23:16]``
+   plus the carry out of bits 15:0), and beat 1 takes ``cal_time[15:0]`` and
+   the CRC-8 in the cycle beat 0 is on the wire. The CRC-16 of a control or
+   keepalive cell comes from a four-byte generator that runs over the payload
+   words as they are registered and replaces the top half of the last beat,
+   which keeps a 496-bit CRC out of any single cycle.
+
+Receiver
+   A burst shifts into an assembly register, and at the last beat the cell's
+   flags (framing, CRC-8, CRC-16) are stored with it. As soon as the head
+   register is free the cell moves there. The two registers are the two cells
+   of buffer that the link credits stand for, and a sender that keeps to its
+   credits cannot reach a full assembly register. The receive filter judges
+   each head cell into a registered verdict, so a cell waits one cycle in the
+   head before the four heads meet in a round-robin arbiter. The arbiter
+   passes one cell per cycle: data cells go into the output stage toward
+   rsf_rob, control cells go to rsf_crd with their stamp to rsf_rob, and
+   keepalives go to the plane's state machine. A control cell waits until
+   the output stage is free, so its stamp never overtakes a data cell that
+   its plane delivered earlier. The output registers take the granted head
+   in every cycle in which the stage is free, and only the valid flags say
+   whether it counts, which keeps the arbiter off the enables of 576
+   flip-flops.
+
+Plane state
+   ``rsf_spr_health`` has three states in the Hamming-distance-3 code: down
+   (``RSF_FSM_S1``), up (``RSF_FSM_S2``) and an error state
+   (``RSF_FSM_S3``) that keeps the plane down until reset. Down goes to up
+   after four of our own keepalives with consecutive counts. Up goes to down,
+   with a one-cycle link restart, when the receiver has been silent or the
+   transmitter has waited for a link credit for ``KA_TIMEOUT`` cycles, or
+   when the endpoint is disabled. The unit registers the up state and the
+   masks (``spr_plane_up``, ``spr_plane_active``, ``spr_plane_rx_mask``)
+   before they leave it.
+
+The figures below come from Yosys on rsf_spr alone, with the flow of
+``make synth`` (``RSF_TOP=rsf_spr`` and a file list of ``rtl/lib.f`` and
+``rtl/spr``). Most of the flip-flops hold cells: 4,608 in the receive
+buffers, 2,304 in the transmitters, 576 in the output stage and 832 in the
+scheduled sequence table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Figure
+   * - Cells after mapping to IHP SG13G2
+     - 35,802
+   * - Flip-flops
+     - 10,204
+   * - Cells of the selector, one transmitter, one receiver
+     - 7,718, 2,311, 3,167
+
 Safety mechanisms
 -----------------
 

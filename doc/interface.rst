@@ -182,7 +182,7 @@ falls in the first or second cycle after ``rst_n`` rises is decoded in its
 access phase instead and sees two or one wait states. It is otherwise answered
 normally, and a write takes effect.
 
-When ``CTRL.ENABLE`` goes high, each plane receiver returns four credits (four
+When ``CTRL.ENABLE`` goes high, each plane receiver returns two credits (two
 one-cycle pulses on ``pl_rx_credit[p]``) and the endpoint starts its quiet
 period (`Restart announcements`_). Clearing ``CTRL.ENABLE`` while traffic runs
 behaves as a reset of the endpoint seen from its peers, except that registers
@@ -202,9 +202,17 @@ Link credits
 
 The transmitter keeps one credit count per plane. It starts a cell only when
 the count is non-zero, decrements it when beat 0 goes out and increments it on
-every ``pl_tx_credit[p]`` pulse. The count saturates at 4. The receiver has a
-four-cell buffer per plane and pulses ``pl_rx_credit[p]`` once for every cell
+every ``pl_tx_credit[p]`` pulse. The count saturates at 2. The receiver has a
+two-cell buffer per plane and pulses ``pl_rx_credit[p]`` once for every cell
 that leaves the buffer, whether it was delivered or dropped.
+
+Two cells carry a plane at full rate because the link's credit round trip is
+short. When rsf_rob takes received cells without delay, the credit pulse for a
+cell leaves at most 8 cycles after its last beat, even when all four planes
+finish a cell in the same cycle. The far end sends the next cell on its
+second credit in the meantime, so a link whose far end starts a cell within
+10 cycles of a credit pulse never idles for lack of credit. The same holds in
+the other direction for the plane's own buffer.
 
 Link restart
 ------------
@@ -212,7 +220,7 @@ Link restart
 A plane goes down when nothing has been received on it for ``KA_TIMEOUT``
 cycles, or when its transmitter has waited that long for a link credit. When
 it goes down, the transmitter clears its credit count and the receiver
-flushes its buffer. While the plane stays down, the receiver sends four
+flushes its buffer. While the plane stays down, the receiver sends two
 credit pulses again each time its input has been silent for ``KA_TIMEOUT``
 cycles. Because counts saturate, a repeated advertisement is harmless. A cell
 already on the wire is always finished. Only the safety kill (`Faults`_)
@@ -221,13 +229,20 @@ stops a cell in the middle.
 Keepalive and plane state
 -------------------------
 
-A transmitter that has not sent a keepalive for ``KA_PERIOD`` cycles sends one
-in the next slot of its plane that carries no scheduled cell, ahead of control
-and credit cells. It does this even when the plane is busy, which keeps a
-plane up under one-way traffic. A keepalive is addressed to the sender
-itself. A down plane comes back after four of its own keepalives have
-returned in a row with consecutive counts. A plane is active when it is up
-and set in the active plane mask.
+A keepalive is due when the transmitter has not sent one for ``KA_PERIOD``
+cycles. A due keepalive takes the next slot of its plane that has nothing else
+to carry. Once the plane's receiver has also heard nothing for ``KA_PERIOD``
+cycles, the keepalive takes the next slot that carries no scheduled cell,
+ahead of control and credit cells. This keeps a plane up under one-way
+traffic, where our own keepalives are the only cells we receive on it. A
+keepalive is addressed to the sender itself, and it is sent on down planes
+too.
+
+A down plane comes back after four of its own keepalives have returned in a
+row with consecutive counts. A plane is active when it is up and set in the
+active plane mask. The ``rx_mask`` and ``tx_mask`` fields of our control
+cells both carry the active planes, because a plane has one up state for
+both directions.
 
 Cell header
 ===========
@@ -274,7 +289,13 @@ Cell header
 The CRC-8 uses the polynomial 0x07 with initial value 0, no reflection and no
 final XOR. It runs over header bits 63:8, bit 63 first. Credit data cells use
 a sequence counter per flow. Scheduled cells use a separate counter per flow
-that starts at 0 after reset and never touches the credit state.
+that starts at 0 when ``CTRL.ENABLE`` is set and never touches the credit
+state.
+
+Every beat is registered before the pins, so the stamp's bits 23:16, which
+leave in beat 0, are predicted from the timebase of the cycle before. When
+the timebase is loaded or realigned in the cycle beat 0 goes out, those bits
+can differ from the new timebase.
 
 Receive filter
 --------------
@@ -353,7 +374,10 @@ bits 64c+63:64c, and the endpoint fields in lane 4. Bits 495:320 are zero.
    * - 318:315
      - ``rx_mask``
      - Planes this endpoint currently receives on (up and in its active mask)
-   * - 314:256
+   * - 314:311
+     - ``tx_mask``
+     - Planes this endpoint currently sends data on (its active planes)
+   * - 310:256
      - reserved
      - Zero
 
@@ -608,19 +632,58 @@ time, so packets of a stream never interleave or overtake.
 Plane selection
 ---------------
 
+Plane p's slot k starts in the cycle where the slot counter is k and the
+phase is 4p, and its cell's beat 0 is on the wire four cycles later. The cell
+is chosen in the cycle before the slot starts, in this order:
+
+#. the scheduled cell named by the plane's calendar entry for the slot
+#. a keepalive that is due while the plane's receiver is quiet
+#. a control cell from rsf_crd that may use the plane
+#. the next cell of the credit packet in progress
+#. a keepalive that is due
+
+Only the keepalives can use a plane that is not active. Every cell needs a
+link credit at the time of choice.
+
 A peer's receive mask is the ``rx_mask`` of the newest control cell accepted
 from it, all ones until then. Credit cells and scheduled cells go to a peer
-only on planes that are active here and set in its receive mask. A calendar
-slot on a plane the peer cannot receive on is skipped like a slot on a down
-plane. A scheduled cell that was popped for a slot and cannot start in it is
-dropped (``TX_SCHED_MISS``).
+only on planes that are active here and set in its receive mask. A control
+cell does too, unless the peer's mask shares no active plane with ours, in
+which case it may use any active plane in the mask that rsf_crd gives it.
+
+A credit packet is sent only after rsf_crd has charged it against the flow's
+limit. Among the VOQs that have a complete credit packet, that rsf_crd marks
+eligible and whose destination can be reached on some active plane, GC VOQs
+go before BE VOQs, and round robin applies within each class of service. The
+packet's cells then take whichever slot of an allowed plane starts next, in
+sequence order, so a 6-cell packet on four planes is usually spread over
+planes 0, 1, 2, 3, 0, 1. One packet is sent at a time, and the next one is
+charged while it is sent. A packet whose destination can no longer be reached
+waits until a plane comes back.
+
+A calendar entry with its valid bit set names a destination and class. When
+the endpoint is locked and past its quiet period, and the head packet of that
+VOQ is scheduled, the slot sends the VOQ's next cell as a scheduled cell with
+the flow's scheduled sequence number. When the plane is not active, not in
+the destination's receive mask or holds no link credit, the cell stays in
+its VOQ for a later slot and the slot is counted (``TX_SCHED_MISS``). A slot
+whose VOQ is empty or holds a credit packet at its head carries other
+traffic and is not counted. After a slot has sent the last cell of a
+scheduled packet, the slots that start in the next 8 cycles do not send from
+that VOQ, which gives rsf_ing time to present the next head packet. For
+example, when plane 1 sends the last cell of VOQ 13's packet in slot 40, the
+slots of planes 2 and 3 in slot 40 skip VOQ 13 even if their entries name it,
+and plane 0's slot 41 may send the next packet.
+
+A cell that rsf_ing returns with an uncorrectable error is not sent and its
+slot stays empty. Its sequence number, credit or scheduled, is still used.
 
 When a plane or one of its links dies, the cells inside it are lost. So are
 the cells an endpoint starts on the plane before it marks the plane down, and
 the cells that peers send toward an endpoint on its dead link until its new
 receive mask reaches them. That can take ``KA_TIMEOUT`` plus one ``REFRESH``
 period and the plane latency. Every such cell has used its sequence number,
-and its window skips it after ``GAP_TIMEOUT`` as a gap. A packet that lost a
+and its window skips it as a gap (`Resequencing and egress`_). A packet that lost a
 cell is dropped whole and counted once (``RSM_GAP``, ``RSM_NO_SOP`` or
 ``RSM_LENGTH``), while a lost single-cell packet leaves no count. No other
 packet is lost and no packet that lost a cell is delivered.
@@ -755,8 +818,10 @@ Every drop reason has a 32-bit counter at ``0x0100 + 4 * index``.
    * - 12
      - 0x130
      - ``TX_SCHED_MISS``
-     - cell
-     - Scheduled cell could not start in its slot
+     - slot
+     - Scheduled slot missed because its plane was not active, not in the
+       destination's receive mask or without a link credit. The cell stays
+       queued.
    * - 13
      - 0x134
      - ``CTL_STALE``
@@ -1227,6 +1292,12 @@ Changes from the architecture
 * The ``GAP_TIMEOUT`` reset value is 10,240 cycles instead of 512. At 512
   cycles cells that were queued in the planes under full load were skipped
   and then dropped on arrival (`Resequencing and egress`_ gives the bound).
+* A plane link has two cells of buffer and two credits in each direction
+  instead of four. Two cells cover the link's credit round trip
+  (`Link credits`_), and the four-cell receive buffers would have taken about
+  9,200 flip-flops.
+* ``TX_SCHED_MISS`` counts scheduled slots that could not be used while the
+  cell stays queued. No popped scheduled cell is ever dropped at the source.
 * Idle credit reclaim, peer loss, receive masks with rotating control cells,
   busy-plane keepalives with a free calendar slot in every 8, the one-cycle
   pulse tolerance with countdown reload, and the mode change hold are new.
