@@ -493,22 +493,22 @@ two-port macros.
      - Cells
      - Flip-flops
    * - rsf_crd
-     - 26,331
+     - 26,258
      - 4,747
    * - rsf_crd_msg
-     - 8,521
+     - 8,545
      - 1,932
-   * - rsf_crd_dst with rsf_crd_grant (5 macros)
-     - 7,673
+   * - rsf_crd_dst with rsf_crd_grant and rsf_crd_feed (5 macros)
+     - 7,575
      - 888
-   * - rsf_crd_src (4 macros)
-     - 5,734
+   * - rsf_crd_src with rsf_crd_feed (4 macros)
+     - 5,720
      - 983
    * - rsf_crd_sched
-     - 4,157
+     - 4,172
      - 917
 
 The timing report of that netlist is not yet meaningful. Its worst paths
 start at the endpoint state register and cross nets with a few hundred loads
-(``clear`` drives 306), which Yosys leaves unbuffered, so they wait for the
-buffering of the layout flow.
+(one in the message block drives 238 and takes 18 ns alone), which Yosys
+leaves unbuffered, so they wait for the buffering of the layout flow.
