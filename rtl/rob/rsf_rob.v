@@ -126,206 +126,213 @@ module rsf_rob (
   localparam [4:0] DescBudget = DescLast[4:0];
 
   // Input stage
-  wire                         x0_valid;
-  wire                         x0_issued;
-  reg  [     RSF_HDR_BITS-1:0] x0_hdr;
-  reg  [    RSF_CELL_BITS-1:0] x0_data;
-  reg  [      RSF_PLANE_W-1:0] x0_plane;
-  wire                         rx_take;
-  wire                         x0_done;
-  wire [        RSF_WIN_W-1:0] x0_win;
-  wire [        RSF_SEQ_W-1:0] x0_seq;
-  wire [         RSF_TS_W-1:0] x0_ts;
-  wire                         x0_sched;
-  wire                         x0_blocked;
-  wire                         arr_valid;
-  wire                         arr_take;
-  wire                         in_err;
+  wire                              x0_valid;
+  wire                              x0_issued;
+  reg  [          RSF_HDR_BITS-1:0] x0_hdr;
+  reg  [         RSF_CELL_BITS-1:0] x0_data;
+  reg  [           RSF_PLANE_W-1:0] x0_plane;
+  wire                              rx_take;
+  wire                              x0_done;
+  wire [             RSF_WIN_W-1:0] x0_win;
+  wire [             RSF_SEQ_W-1:0] x0_seq;
+  wire [              RSF_TS_W-1:0] x0_ts;
+  wire                              x0_sched;
+  wire                              x0_blocked;
+  wire                              arr_valid;
+  wire                              arr_take;
+  wire                              in_err;
 
   // Window pipeline
-  wire                         sync_pend_q;
-  wire [        RSF_WIN_W-1:0] sync_win_q;
-  wire [        RSF_SEQ_W-1:0] sync_seq_q;
-  wire [      RSF_EPOCH_W-1:0] sync_epoch_q;
-  wire                         sync_active_q;
-  wire                         sync_take;
-  wire                         rel_allow;
-  wire [                  1:0] inflight;
-  wire                         query_valid;
-  wire [         RSF_EP_W-1:0] query_src;
-  wire [         RSF_TS_W-1:0] query_ts;
-  wire                         query_lost;
-  wire                         query_decidable;
-  wire                         s3_valid;
-  wire [                  2:0] s3_kind;
-  wire [        RSF_WIN_W-1:0] s3_win;
-  wire [        RSF_SEQ_W-1:0] s3_seq;
-  wire [      RSF_EPOCH_W-1:0] s3_epoch;
-  wire [        RSF_SEQ_W-1:0] s3_freed;
-  wire [                  3:0] s3_arr_result;
-  wire                         s3_release;
-  wire                         s3_skip;
-  wire                         s3_skip_plane;
-  wire                         s3_free_out;
-  wire                         s3_drain_dec;
-  wire [                  9:0] s3_drain_add;
-  wire [       RSF_WINDOW-1:0] s3_flush_row;
-  wire                         s3_arr;
-  wire                         s3_accept;
-  wire                         pipe_tv_err;
-  wire                         pipe_single;
-  wire                         pipe_double_q;
-  wire                         pipe_err;
+  wire                              sync_pend_q;
+  wire [             RSF_WIN_W-1:0] sync_win_q;
+  wire [             RSF_SEQ_W-1:0] sync_seq_q;
+  wire [           RSF_EPOCH_W-1:0] sync_epoch_q;
+  wire                              sync_active_q;
+  wire                              sync_take;
+  wire                              rel_allow;
+  wire [                       1:0] inflight;
+  wire                              query_valid;
+  wire [              RSF_EP_W-1:0] query_src;
+  wire [              RSF_TS_W-1:0] query_ts;
+  wire                              query_lost;
+  wire                              query_decidable;
+  wire                              s3_valid;
+  wire [                       2:0] s3_kind;
+  wire [             RSF_WIN_W-1:0] s3_win;
+  wire [             RSF_SEQ_W-1:0] s3_seq;
+  wire [           RSF_EPOCH_W-1:0] s3_epoch;
+  wire [             RSF_SEQ_W-1:0] s3_freed;
+  wire [                       3:0] s3_arr_result;
+  wire                              s3_release;
+  wire                              s3_skip;
+  wire                              s3_skip_plane;
+  wire                              s3_free_out;
+  wire                              s3_drain_dec;
+  wire [                       9:0] s3_drain_add;
+  wire [            RSF_WINDOW-1:0] s3_flush_row;
+  wire                              s3_arr;
+  wire                              s3_accept;
+  wire                              pipe_tv_err;
+  wire                              pipe_single;
+  wire                              pipe_double_q;
+  wire                              pipe_err;
 
   // Cell write
-  wire                         w_new;
-  wire                         w_req;
-  wire                         w_go;
-  wire                         w_pending_q;
-  reg  [       RSF_ROB_AW-1:0] w_addr_q;
-  wire [       RSF_ROB_AW-1:0] w_addr;
-  wire [       RSF_ROB_AW-1:0] alloc_addr;
-  wire                         alloc_any;
-  wire                         double_free;
-  wire                         free_err;
+  wire                              w_new;
+  wire                              w_req;
+  wire                              w_go;
+  wire                              w_pending_q;
+  reg  [            RSF_ROB_AW-1:0] w_addr_q;
+  wire [            RSF_ROB_AW-1:0] w_addr;
+  wire [            RSF_ROB_AW-1:0] alloc_addr;
+  wire                              alloc_any;
+  wire                              double_free;
+  wire                              free_err;
 
   // Scheduled hooks
-  wire                         rel_arr_valid;
-  wire                         arr_ok;
-  wire [                  5:0] arr_drop;
-  wire [         RSF_TS_W-1:0] arr_rel;
-  reg  [         RSF_TS_W-1:0] enq_rel_q;
-  reg  [       RSF_ROB_AW-1:0] enq_addr_q;
-  reg  [      RSF_PLANE_W-1:0] enq_plane_q;
-  wire                         enq_valid_q;
-  wire                         sched_full_drop;
-  wire                         rel_valid;
-  wire [       RSF_ROB_AW-1:0] rel_addr;
-  wire [      RSF_PLANE_W-1:0] rel_plane_unused;
-  wire                         rel_drop;
-  wire                         rel_mismatch;
-  wire                         rel_stepped;
-  wire [                  9:0] sched_cells_unused;
-  wire                         rel_chk_parity;
-  wire                         rel_chk_relcmp;
-  wire                         rel_chk_tvec;
+  wire                              rel_arr_valid;
+  wire                              arr_ok;
+  wire [                       5:0] arr_drop;
+  wire [              RSF_TS_W-1:0] arr_rel;
+  reg  [              RSF_TS_W-1:0] enq_rel_q;
+  reg  [            RSF_ROB_AW-1:0] enq_addr_q;
+  reg  [           RSF_PLANE_W-1:0] enq_plane_q;
+  wire                              enq_valid_q;
+  wire                              sched_full_drop;
+  wire                              rel_valid;
+  wire [            RSF_ROB_AW-1:0] rel_addr;
+  wire [           RSF_PLANE_W-1:0] rel_plane_unused;
+  wire                              rel_drop;
+  wire                              rel_mismatch;
+  wire                              rel_stepped;
+  wire [                       9:0] sched_cells_unused;
+  wire                              rel_chk_parity;
+  wire                              rel_chk_relcmp;
+  wire                              rel_chk_tvec;
 
   // Cell memory
-  wire                         rd_take;
-  wire                         rd_s1_q;
-  wire                         rd_s2_q;
-  wire                         sched_s1_q;
-  wire                         sched_s2_q;
-  wire [           CheckW-1:0] cell_check;
-  wire [RSF_CELL_ECC_BITS-1:0] cell_rdata;
-  reg  [RSF_CELL_ECC_BITS-1:0] cell_raw_q;
-  wire [    RSF_CELL_BITS-1:0] cell_fixed;
-  wire                         cell_single;
-  wire                         cell_double;
+  wire                              rd_take;
+  wire                              rd_s1_q;
+  wire                              rd_s2_q;
+  wire                              sched_s1_q;
+  wire                              sched_s2_q;
+  wire [                CheckW-1:0] cell_check;
+  wire [     RSF_CELL_ECC_BITS-1:0] cell_rdata;
+  reg  [     RSF_CELL_ECC_BITS-1:0] cell_raw_q;
+  wire [         RSF_CELL_BITS-1:0] cell_fixed;
+  wire                              cell_single;
+  wire                              cell_double;
 
   // Metadata
-  wire [        MetaDataW-1:0] meta_wdata;
-  wire [                  7:0] meta_wcheck;
-  wire                         meta_en;
-  wire [       RSF_ROB_AW-1:0] meta_addr;
-  wire [                 63:0] meta_rdata;
-  reg  [                 63:0] meta_raw_q;
-  wire [                 63:0] meta_fixed;
-  wire [                 63:0] meta_early_unused;
-  wire                         meta_single;
-  wire                         meta_double;
-  wire                         meta_early_single_unused;
-  wire                         meta_early_double;
-  wire                         meta_bad;
-  wire                         meta_flag_q;
+  wire [             MetaDataW-1:0] meta_wdata;
+  wire [                       7:0] meta_wcheck;
+  wire                              meta_en;
+  wire [            RSF_ROB_AW-1:0] meta_addr;
+  wire [                      63:0] meta_rdata;
+  reg  [                      63:0] meta_raw_q;
+  wire [                      63:0] meta_fixed;
+  wire [                      63:0] meta_early_unused;
+  wire                              meta_single;
+  wire                              meta_double;
+  wire                              meta_early_single_unused;
+  wire                              meta_early_double;
+  wire                              meta_bad;
+  wire                              meta_flag_q;
 
   // Reorder table
-  wire                         order_en;
-  wire                         order_we;
-  wire [   RSF_REORDER_AW-1:0] order_addr;
-  wire [           OrderW-1:0] order_wdata;
-  wire [           OrderW-1:0] order_rdata;
-  wire [      OrderCheckW-1:0] order_wcheck;
-  wire [       RSF_ROB_AW-1:0] order_fixed;
-  wire                         order_single;
-  wire                         order_double;
-  wire                         order_flag_q;
+  wire                              order_en;
+  wire                              order_we;
+  wire [        RSF_REORDER_AW-1:0] order_addr;
+  wire [                OrderW-1:0] order_wdata;
+  wire [                OrderW-1:0] order_rdata;
+  wire [           OrderCheckW-1:0] order_wcheck;
+  wire [            RSF_ROB_AW-1:0] order_fixed;
+  wire                              order_single;
+  wire                              order_double;
+  wire                              order_flag_q;
 
   // Release queue and metadata check
-  wire                         s4_valid_q;
-  wire                         s4_null_q;
-  reg  [        RSF_WIN_W-1:0] s4_win_q;
-  reg  [        RSF_SEQ_W-1:0] s4_seq_q;
-  reg  [      RSF_EPOCH_W-1:0] s4_epoch_q;
-  wire                         queue_push;
-  reg  [           EntryW-1:0] queue_wdata;
-  wire [           EntryW-1:0] queue_head;
-  wire                         queue_pop;
-  wire                         queue_empty;
-  wire                         queue_full;
-  wire [        QueueCntW-1:0] queue_count;
-  wire                         queue_err;
-  wire                         queue_read;
-  wire                         m1_valid_q;
-  wire                         m2_valid_q;
-  reg  [           EntryW-1:0] m1_entry_q;
-  reg  [           EntryW-1:0] m2_entry_q;
-  wire [                  1:0] m2_kind;
-  wire [        RSF_WIN_W-1:0] m2_win;
-  wire [        RSF_SEQ_W-1:0] m2_seq;
-  wire [      RSF_EPOCH_W-1:0] m2_epoch;
-  wire [       RSF_ROB_AW-1:0] m2_addr;
-  wire                         m2_order_ok;
-  wire                         m2_rel;
-  wire                         release_equal;
-  wire                         m2_match;
-  wire                         m2_ok;
-  wire [        RSF_SEQ_W-1:0] release_diff_unused;
-  wire                         release_behind_unused;
-  wire                         release_done_unused;
-  wire                         release_tv_err;
+  wire                              s4_valid_q;
+  wire                              s4_null_q;
+  reg  [             RSF_WIN_W-1:0] s4_win_q;
+  reg  [             RSF_SEQ_W-1:0] s4_seq_q;
+  reg  [           RSF_EPOCH_W-1:0] s4_epoch_q;
+  wire                              queue_push;
+  reg  [                EntryW-1:0] queue_wdata;
+  wire [                EntryW-1:0] queue_head;
+  wire                              queue_pop;
+  wire                              queue_empty;
+  wire                              queue_full;
+  wire [             QueueCntW-1:0] queue_count;
+  wire                              queue_err;
+  wire                              queue_read;
+  wire                              m1_valid_q;
+  wire                              m2_valid_q;
+  reg  [                EntryW-1:0] m1_entry_q;
+  reg  [                EntryW-1:0] m2_entry_q;
+  wire [                       1:0] m2_kind;
+  wire [             RSF_WIN_W-1:0] m2_win;
+  wire [             RSF_SEQ_W-1:0] m2_seq;
+  wire [           RSF_EPOCH_W-1:0] m2_epoch;
+  wire [            RSF_ROB_AW-1:0] m2_addr;
+  wire                              m2_order_ok;
+  wire                              m2_rel;
+  wire                              release_equal;
+  wire                              m2_match;
+  wire                              m2_ok;
+  wire [             RSF_SEQ_W-1:0] release_diff_unused;
+  wire                              release_behind_unused;
+  wire                              release_done_unused;
+  wire                              release_tv_err;
 
   // Descriptor queue
-  reg  [            DescW-1:0] desc_wdata;
-  wire [            DescW-1:0] desc_rdata;
-  wire                         desc_push;
-  wire                         desc_pop;
-  wire                         desc_full;
-  wire                         desc_empty;
-  wire [         DescCntW-1:0] desc_count;
-  wire                         desc_err;
-  wire [                  4:0] committed;
+  reg  [                 DescW-1:0] desc_wdata;
+  wire [                 DescW-1:0] desc_rdata;
+  wire                              desc_push;
+  wire                              desc_pop;
+  wire                              desc_full;
+  wire                              desc_empty;
+  wire [              DescCntW-1:0] desc_count;
+  wire                              desc_err;
+  wire [                       4:0] committed;
 
   // Sync flush
-  wire [        RSF_FSM_W-1:0] flush_state_q;
-  reg  [        RSF_FSM_W-1:0] flush_state_d;
-  wire [       RSF_WINDOW-1:0] flush_row_q;
-  reg  [       RSF_WINDOW-1:0] flush_row_d;
-  wire [        RSF_WIN_W-1:0] flush_win_q;
-  wire [      RSF_EPOCH_W-1:0] flush_epoch_q;
-  wire [          OffsetW-1:0] flush_bit;
-  wire                         flush_read_q;
-  wire                         flush_free;
-  reg                          flush_issue;
-  reg                          flush_push;
-  reg                          flush_fsm_err;
-  wire                         ack_q;
-  wire [        RSF_WIN_W-1:0] ack_win_q;
-  wire [           DrainW-1:0] drain_q;
-  wire [           DrainW-1:0] drain_d;
+  wire [             RSF_FSM_W-1:0] flush_state_q;
+  reg  [             RSF_FSM_W-1:0] flush_state_d;
+  wire [            RSF_WINDOW-1:0] flush_row_q;
+  reg  [            RSF_WINDOW-1:0] flush_row_d;
+  wire [             RSF_WIN_W-1:0] flush_win_q;
+  wire [           RSF_EPOCH_W-1:0] flush_epoch_q;
+  wire [               OffsetW-1:0] flush_bit;
+  wire                              flush_read_q;
+  wire                              flush_free;
+  wire                              flush_take_q;
+  wire                              flush_take_err;
+  reg  [RSF_ROB_AW+OrderCheckW-1:0] flush_raw_q;
+  wire [            RSF_ROB_AW-1:0] flush_addr;
+  wire                              flush_double;
+  wire [           OrderCheckW-1:0] flush_check_unused;
+  wire                              flush_single_unused;
+  reg                               flush_issue;
+  reg                               flush_push;
+  reg                               flush_fsm_err;
+  wire                              ack_q;
+  wire [             RSF_WIN_W-1:0] ack_win_q;
+  wire [                DrainW-1:0] drain_q;
+  wire [                DrainW-1:0] drain_d;
 
   // Loss check and events
-  wire                         loss_data;
-  wire                         loss_tv_err;
-  wire                         loss_err;
-  wire [    RSF_ROB_NDROP-1:0] drop_d;
-  wire [    RSF_ROB_NDROP-1:0] drop_q;
-  wire                         corr_d;
-  wire                         corr_q;
-  wire [                  8:0] ctl_err;
-  wire                         flush_err;
-  wire                         drain_err;
-  wire                         event_err;
+  wire                              loss_data;
+  wire                              loss_tv_err;
+  wire                              loss_err;
+  wire [         RSF_ROB_NDROP-1:0] drop_d;
+  wire [         RSF_ROB_NDROP-1:0] drop_q;
+  wire                              corr_d;
+  wire                              corr_q;
+  wire [                       8:0] ctl_err;
+  wire                              flush_err;
+  wire                              drain_err;
+  wire                              event_err;
 
   function automatic [OffsetW-1:0] lowest_index;
     input [RSF_WINDOW-1:0] bits;
@@ -580,7 +587,7 @@ module rsf_rob (
       .free_a     (rsm_free_valid),
       .free_a_addr(rsm_free_addr),
       .free_b     (flush_free),
-      .free_b_addr(order_fixed),
+      .free_b_addr(flush_addr),
       .free_c     (rel_valid | rel_drop),
       .free_c_addr(rel_addr),
       .double_free(double_free),
@@ -936,7 +943,7 @@ module rsf_rob (
         if (flush_issue) begin
           flush_row_d[flush_bit] = 1'b0;
         end
-        if (!(|flush_row_q) && !flush_read_q) begin
+        if (!(|flush_row_q) && !flush_read_q && !flush_take_q) begin
           flush_state_d = RSF_FSM_S2;
         end
       end
@@ -986,7 +993,37 @@ module rsf_rob (
 
 
   // A bad entry is not freed, as above
-  assign flush_free = flush_read_q & ~order_double;
+  // The entry read by the flush is registered before it is decoded
+  always @(posedge clk) begin
+    if (flush_read_q) begin
+      flush_raw_q <= order_rdata[RSF_ROB_AW+OrderCheckW-1:0];
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_flush_take (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (flush_read_q),
+      .q    (flush_take_q),
+      .err  (flush_take_err)
+  );
+
+  rsf_rob_ocode u_flush_code (
+      .enc_data  ({RSF_ROB_AW{1'b0}}),
+      .lat       (1'b0),
+      .enc_check (flush_check_unused),
+      .dec_data  (flush_raw_q[RSF_ROB_AW-1:0]),
+      .dec_check (flush_raw_q[RSF_ROB_AW+:OrderCheckW]),
+      .dec_fixed (flush_addr),
+      .dec_single(flush_single_unused),
+      .dec_double(flush_double)
+  );
+
+  assign flush_free = flush_take_q & ~flush_double;
 
   assign rob_sync_ack_valid = ack_q;
   assign rob_sync_ack_win = ack_win_q;
@@ -1018,7 +1055,7 @@ module rsf_rob (
   assign drop_d[RSF_DROP_ROB_UNSYNCED-RSF_DROP_ROB_UNSYNCED] = s3_arr & s3_arr_result[2];
   assign drop_d[RSF_DROP_ROB_WINDOW-RSF_DROP_ROB_UNSYNCED] = s3_arr & s3_arr_result[1];
   assign drop_d[RSF_DROP_ROB_DUPLICATE-RSF_DROP_ROB_UNSYNCED] = s3_arr & s3_arr_result[0];
-  assign drop_d[RSF_DROP_ROB_RESYNC-RSF_DROP_ROB_UNSYNCED] = flush_read_q;
+  assign drop_d[RSF_DROP_ROB_RESYNC-RSF_DROP_ROB_UNSYNCED] = flush_take_q;
   assign drop_d[RSF_DROP_SCHED_LATE-RSF_DROP_ROB_UNSYNCED] = (rel_arr_valid & ~arr_ok & arr_drop[0]) |
                                                              (rel_drop & rel_stepped);
   assign drop_d[RSF_DROP_SCHED_CLOSE-RSF_DROP_ROB_UNSYNCED] = rel_arr_valid & ~arr_ok & arr_drop[1];
@@ -1048,7 +1085,7 @@ module rsf_rob (
   assign rob_drop_evt = drop_q;
   assign rob_ecc_corr_evt = corr_q;
 
-  assign rob_chk[RSF_CHK_PARITY] = (|ctl_err) | in_err | flush_err | drain_err | event_err | pipe_err |
+  assign rob_chk[RSF_CHK_PARITY] = (|ctl_err) | in_err | flush_err | flush_take_err | drain_err | event_err | pipe_err |
                                    loss_err | free_err | double_free | queue_err | desc_err |
                                    rel_chk_parity | (m2_rel & ~meta_bad & ~m2_match);
   assign rob_chk[RSF_CHK_FSM] = flush_fsm_err;
@@ -1063,6 +1100,8 @@ module rsf_rob (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_rob = ^{
     sm_kill,
+    flush_check_unused,
+    flush_single_unused,
     crd_peer_upd_rx_mask,
     query_decidable,
     s3_skip_plane,

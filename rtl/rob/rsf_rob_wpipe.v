@@ -116,6 +116,9 @@ module rsf_rob_wpipe (
   wire                   issue_arr;
   wire                   issue_rel;
   wire                   issue_skip;
+  wire                   cand_valid_q;
+  wire [  RSF_WIN_W-1:0] cand_idx_q;
+  wire                   cand_err;
   wire                   hint_valid_q;
   wire [  RSF_WIN_W-1:0] hint_win_q;
   wire [  RSF_SEQ_W-1:0] hint_exp_q;
@@ -286,8 +289,8 @@ module rsf_rob_wpipe (
   assign issue_sync = ~free_valid & sync_valid;
   assign issue_arr = ~free_valid & ~sync_valid & arr_valid;
   assign issue_skip = ~free_valid & ~sync_valid & ~arr_valid & hint_valid_q & rel_allow;
-  assign issue_rel = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & rel_any & rel_allow;
-  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & ~rel_any & rel_allow;
+  assign issue_rel  = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & cand_valid_q & rel_allow;
+  assign issue_scan = ~free_valid & ~sync_valid & ~arr_valid & ~hint_valid_q & ~cand_valid_q & rel_allow;
   assign issue_any = issue_free | issue_sync | issue_arr | issue_skip | issue_rel | issue_scan;
   assign sync_take = issue_sync;
   assign arr_take = issue_arr;
@@ -309,7 +312,7 @@ module rsf_rob_wpipe (
       issue_win  = hint_win_q;
     end else if (issue_rel) begin
       issue_kind = KindRel;
-      issue_win  = rel_idx;
+      issue_win  = cand_idx_q;
     end else if (issue_scan) begin
       issue_kind = KindScan;
     end
@@ -334,6 +337,21 @@ module rsf_rob_wpipe (
       .grant_idx(rel_idx),
       .any      (rel_any),
       .err      (arb_err)
+  );
+
+  // The granted window is registered and issued in a later cycle, which
+  // keeps the 64-way arbiter out of the issue path. A stale grant is
+  // harmless because a release checks its head bit again in stage 2.
+  rsf_preg #(
+      .WIDTH(1 + RSF_WIN_W)
+  ) u_cand (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({rel_any & ~issue_rel, rel_idx}),
+      .q    ({cand_valid_q, cand_idx_q}),
+      .err  (cand_err)
   );
 
   rsf_preg #(
@@ -872,7 +890,7 @@ module rsf_rob_wpipe (
   assign tv_err = |cmp_err;
   assign ecc_single = s2_valid & (state_single | copy_single);
   assign ecc_double_q = state_double_q | copy_double_q;
-  assign err          = (|ctl_err) | fwd_err | ask_err | hint_err | head_err | arb_err | state_err | copy_err;
+  assign err          = (|ctl_err) | cand_err | fwd_err | ask_err | hint_err | head_err | arb_err | state_err | copy_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_wpipe = ^{rel_grant_unused, cmp_done_unused, cmp_behind_unused, cmp_equal_unused};

@@ -419,7 +419,8 @@ class rob_env;
   // Scheduled admission: release time ahead by 8 to D + 64 cycles
   function void sched_admit(int id);
     int rel = (cell_ts[id] + delay) & 24'hFF_FFFF;
-    int ahead = (rel - int'(vif.cal_time[23:0])) & 24'hFF_FFFF;
+    // rsf_rob asks for admission in the cycle after the handshake
+    int ahead = (rel - int'(vif.cal_time[23:0]) - 1) & 24'hFF_FFFF;
     if (ahead >= 8 && ahead <= delay + 64) begin
       sched_due.push_back(rel);
       sched_id.push_back(id);
@@ -735,8 +736,8 @@ class rob_env;
         fail($sformatf("scheduled drops counted %0d, expected %0d", sched_counted, sched_drops));
     end
     if (sched_due.size() != 0) fail($sformatf("%0d scheduled cells never presented", sched_due.size()));
-    $display("%s: %0d cells released, %0d gap skips (%0d by plane order, longest wait %0d, %0d by timeout), %0d scheduled",
-             name, total, skips, plane_skips, max_plane_skip_wait, timeout_skips, sched_seen);
+    $display("%s: %0d cells released, %0d gap skips (%0d by plane order, longest wait %0d, %0d by timeout), %0d scheduled, %0d scheduled drops",
+             name, total, skips, plane_skips, max_plane_skip_wait, timeout_skips, sched_seen, sched_drops);
     $display("%s: drops seen %0d/%0d/%0d/%0d expected %0d/%0d/%0d/%0d (%s, %s, %s, %s), %0d syncs acked", name,
              seen_drop[0], seen_drop[1], seen_drop[2], seen_drop[3], exp_drop[0], exp_drop[1], exp_drop[2],
              exp_drop[3], names[0], names[1], names[2], names[3], acks);

@@ -18,8 +18,15 @@ module tb_rob_sched;
     env.open_window(1, 10);
     env.open_window(22, 500);
     env.run(15000);
-    env.drain_all();
     if (env.sched_seen < 200) env.fail($sformatf("only %0d scheduled cells presented", env.sched_seen));
+
+    // a short D, so cells that waited on a plane come too late or too close
+    env.delay = 30;
+    bus.csr_delay = 13'd30;
+    env.send_pct = 40;
+    env.run(5000);
+    if (env.sched_drops == 0) env.fail("no scheduled cell dropped with a short D");
+    env.drain_all();
     env.finish();
     $finish;
   end
