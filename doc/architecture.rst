@@ -241,8 +241,9 @@ Every request is one pass through the pipeline of ``rsf_rob_wpipe``:
    * - S0
      - Pick one request: a free from rsf_rsm first (it has no backpressure),
        then a sync, then the cell in the input stage, then a skip found by
-       the loss check, then a release from the round-robin arbiter over the
-       head bits, and otherwise a gap scan step of the next window in turn.
+       the loss check, then a release of the window the round-robin arbiter
+       over the head bits granted in the cycle before, and otherwise a gap
+       scan step of the next window in turn.
        Read the window's word and its credit copy.
    * - S1
      - The raw RAM words arrive and are registered. An uncorrectable error
@@ -372,8 +373,9 @@ Sync and draining
 A sync in S2 adds the window's present cells and its released cells not yet
 freed (``expected - freed``) to the drain count, and restarts the window at
 the sync's sequence number and epoch. The old presence row goes to the flush
-engine, which reads the reorder entries one per free cycle, frees the
-addresses, counts each as ``ROB_RESYNC`` and takes it off the drain count.
+engine, which reads the reorder entries one per free cycle, registers each
+entry, frees its address, counts it as ``ROB_RESYNC`` and takes it off the
+drain count.
 After the last one a flush descriptor goes into the release queue, behind any
 release of that window decided before the sync, and then the sync is acked.
 Cells of that window wait in the input stage until the ack, so a new cell
