@@ -15,6 +15,20 @@ class rsf_plane_model;
   longint dead_link_losses;
   longint last_dead_link_loss = -1;
 
+  // An endpoint whose fault output is high may cut a cell short
+  bit ep_silenced[TB_NUM_EP];
+  longint cut_cells;
+
+  // Cells leaving toward each endpoint, by source
+  longint data_out[TB_NUM_EP][TB_NUM_EP];
+  longint ctrl_out[TB_NUM_EP][TB_NUM_EP];
+  longint last_restart_out[TB_NUM_EP][TB_NUM_EP];
+  longint data_in_cells;
+
+  // Start times of data and control cells toward each endpoint, kept while log_out is set
+  bit log_out;
+  longint out_times[TB_NUM_EP][TB_NUM_EP][$];
+
   // Endpoint to plane
   int in_beat[TB_NUM_EP];
   bit [63:0] in_hdr[TB_NUM_EP];
@@ -139,6 +153,10 @@ class rsf_plane_model;
         cell_arrived(ep, now);
       end
     end else begin
+      if (in_beat[ep] != 0 && ep_silenced[ep]) begin
+        cut_cells++;
+        in_beat[ep] = 0;
+      end
       if (in_beat[ep] != 0) begin
         sb.error($sformatf(
                  "plane %0d: ep%0d dropped valid after beat %0d of a cell", index, ep, in_beat[ep]
@@ -177,6 +195,7 @@ class rsf_plane_model;
     end
     credit_owed[ep]++;
     action = sb.link_in(index, ep, item, now);
+    if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CREDIT) data_in_cells++;
     if (action == 1) begin
       sb.link_lost(index, item, "injected drop");
       return;
@@ -209,6 +228,7 @@ class rsf_plane_model;
       out_beat[ep] = 0;
       out_credit[ep]--;
       sb.link_out(index, ep, out_cell[ep], now);
+      note_out(ep, out_cell[ep], now);
     end
     if (out_cell[ep] != null) begin
       pin_rx_valid[ep] = 1;
@@ -217,5 +237,33 @@ class rsf_plane_model;
       out_beat[ep]++;
       if (out_beat[ep] == RSF_CELL_BEATS) out_cell[ep] = null;
     end
+  endfunction
+
+  function void note_out(int ep, rsf_cell item, longint now);
+    rsf_hdr_t h = rsf_decode_hdr(item.hdr);
+    if (h.src >= TB_NUM_EP || item.corrupted) return;
+    if (h.kind == RSF_KIND_CREDIT) data_out[ep][h.src]++;
+    if (h.kind == RSF_KIND_CTRL) begin
+      ctrl_out[ep][h.src]++;
+      if (item.payload[RSF_CTL_RESTART]) last_restart_out[ep][h.src] = now;
+    end
+    if (log_out && h.kind != RSF_KIND_KEEPALIVE) out_times[ep][h.src].push_back(now);
+  endfunction
+
+  // A credit cell that is not the last of its packet is on the wire from ep
+  function bit mid_packet_on_wire(int ep);
+    return !ep_in_reset[ep] && in_beat[ep] >= RSF_HDR_BEATS &&
+        in_hdr[ep][RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CREDIT && !in_hdr[ep][RSF_HDR_EOP];
+  endfunction
+
+  // Credit cells of one flow waiting inside the plane, optionally only those before the EOP
+  function int queued_cells(int src, int dst, int cls, bit before_eop);
+    int count = 0;
+    foreach (out_queue[dst][i]) begin
+      rsf_hdr_t h = rsf_decode_hdr(out_queue[dst][i].hdr);
+      if (h.kind == RSF_KIND_CREDIT && h.src == src && h.cls == cls && (!before_eop || !h.eop))
+        count++;
+    end
+    return count;
   endfunction
 endclass

@@ -13,6 +13,13 @@ class rsf_scoreboard;
   // Data cells of one flow are printed at both ends of the planes with +trace_flow=<index>
   int trace_flow = -1;
 
+  // Tests with a scheduled class allow scheduled cells on the planes
+  bit sched_allowed;
+  longint sched_cells[TB_NUM_PLANES];
+
+  // Sequence numbers a flow may skip, for cells a test made uncorrectable at the source
+  int seq_skips[TB_NUM_FLOWS];
+
   function new(rsf_ref_model predictor, rsf_tb_config settings);
     model = predictor;
     cfg   = settings;
@@ -163,7 +170,10 @@ class rsf_scoreboard;
         model.data_cells[plane]++;
         item.pkt_no = check_data_cell(plane, ep, h, item.payload);
       end
-      default: error($sformatf("plane %0d: unexpected scheduled cell from ep%0d", plane, ep));
+      default: begin
+        if (sched_allowed) sched_cells[plane]++;
+        else error($sformatf("plane %0d: unexpected scheduled cell from ep%0d", plane, ep));
+      end
     endcase
     return 1;
   endfunction
@@ -223,6 +233,11 @@ class rsf_scoreboard;
     end
 
     // Sequence numbers of a flow are used once each and in order
+    if (model.seq_valid[flow] && h.seq != model.seq_next[flow] && seq_skips[flow] > 0 &&
+        rsf_seq_diff(h.seq, model.seq_next[flow]) <= seq_skips[flow]) begin
+      seq_skips[flow] -= rsf_seq_diff(h.seq, model.seq_next[flow]);
+      model.seq_next[flow] = h.seq;
+    end
     if (model.seq_valid[flow] && h.seq != model.seq_next[flow])
       error($sformatf(
             "plane %0d: flow %0d>%0d c%0d sent seq %0d, expected %0d",

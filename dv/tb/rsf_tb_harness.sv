@@ -107,6 +107,9 @@ module rsf_tb_harness;
   bit [31:0] resync_base[NUM_EP];
   int resync_grant_base;
 
+  // Bytes delivered on m_axis per endpoint, counted per beat for the rate windows
+  longint rx_bytes[NUM_EP];
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -156,6 +159,9 @@ module rsf_tb_harness;
       if (!next_reset[e]) resets.ran[e] = 1;
       sb.endpoint_in_reset[e] = next_reset[e];
 
+      if (!next_reset[e] && m_axis_tvalid[e] && m_axis_tready[e] && pins_live)
+        rx_bytes[e] += $countones(m_axis_tkeep[e]);
+
       if (!next_reset[e]) begin
         drv[e].tick(s_axis_tvalid[e] && s_axis_tready[e], edge_count);
         mon[e].tick(m_axis_tvalid[e], m_axis_tdata[e], m_axis_tkeep[e], m_axis_tlast[e],
@@ -181,6 +187,7 @@ module rsf_tb_harness;
     for (int p = 0; p < TB_NUM_PLANES; p++) begin
       for (int e = 0; e < NUM_EP; e++) begin
         plane[p].set_endpoint_reset(e, next_reset[e]);
+        plane[p].ep_silenced[e] = fault[e] === 1'b1;
         plane[p].pin_tx_data[e]   = pl_tx_data[e][RSF_LINK_W*p+:RSF_LINK_W];
         plane[p].pin_tx_valid[e]  = pl_tx_valid[e][p];
         plane[p].pin_rx_credit[e] = pl_rx_credit[e][p];
@@ -409,6 +416,326 @@ module rsf_tb_harness;
     end
     $finish;
   endtask
+  // Delivered rate in Gb/s of bytes over cycles at 64 MHz
+  function automatic real gbps(longint bytes, longint cycles);
+    return cycles <= 0 ? 0.0 : real'(bytes) * 8.0 * 64.0e6 / real'(cycles) / 1.0e9;
+  endfunction
+
+  // Lowest rate of any endpoint in mask over consecutive windows of the given length
+  task automatic worst_rate(bit [15:0] ep_mask, int window, int windows, output real worst);
+    worst = 1.0e9;
+    repeat (windows) begin
+      longint start_bytes[NUM_EP];
+      for (int e = 0; e < NUM_EP; e++) start_bytes[e] = rx_bytes[e];
+      wait_cycles(window);
+      for (int e = 0; e < NUM_EP; e++) begin
+        real rate = gbps(rx_bytes[e] - start_bytes[e], window);
+        if (ep_mask[e] && rate < worst) worst = rate;
+      end
+    end
+  endtask
+
+  // Samples the delivered bytes every step cycles from now on. Recovery is the end of the first
+  // window of window cycles, starting at or after now, in which every endpoint in ep_mask
+  // delivered at least gbps_target. It is -1 when that has not happened after limit cycles.
+  task automatic measure_recovery(bit [15:0] ep_mask, int window, int step, real gbps_target,
+                                  longint limit, output longint recovered, output real last_worst);
+    longint history[NUM_EP][$];
+    longint start = cycle;
+    int lag = window / step;
+    recovered  = -1;
+    last_worst = 0.0;
+    for (int e = 0; e < NUM_EP; e++) history[e].push_back(rx_bytes[e]);
+    while (cycle - start < limit) begin
+      wait_cycles(step);
+      for (int e = 0; e < NUM_EP; e++) history[e].push_back(rx_bytes[e]);
+      if (history[0].size() > lag) begin
+        real worst = 1.0e9;
+        for (int e = 0; e < NUM_EP; e++) begin
+          int last = history[e].size() - 1;
+          real rate = gbps(history[e][last] - history[e][last-lag], window);
+          if (ep_mask[e] && rate < worst) worst = rate;
+        end
+        last_worst = worst;
+        if (worst >= gbps_target) begin
+          recovered = cycle - start;
+          return;
+        end
+      end
+    end
+  endtask
+
+  // One line for the results table, and an error when the target is missed
+  task automatic report_recovery(longint recovered, real last_worst, int window, longint target);
+    bit starved = 0;
+    for (int e = 0; e < cfg.num_ep; e++) if (drv[e].idle()) starved = 1;
+    $display("RECOVERY cycles=%0d target=%0d window=%0d", recovered, target, window);
+    if (recovered < 0)
+      sb.error($sformatf(
+               "rate never returned to 4 Gb/s, worst endpoint %0.2f Gb/s in the last window%s",
+               last_worst,
+               starved ? " (some source ran out of packets)" : ""
+               ));
+    else if (recovered > target)
+      sb.error($sformatf("recovery took %0d cycles, target %0d", recovered, target));
+  endtask
+
+  // Timebase lock on every endpoint at the next pulse
+  task automatic lock_all();
+    bit [31:0] status;
+    longint pulses;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      write_reg(e, RSF_REG_TB_LOAD_LO, 0);
+      write_reg(e, RSF_REG_TB_LOAD_HI, 0);
+      write_reg(e, RSF_REG_TB_CTRL, 1);
+    end
+    pulses = pulse.count;
+    while (pulse.count == pulses) wait_cycles(1);
+    wait_cycles(16);
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      read_reg(e, RSF_REG_STATUS, status);
+      if (!status[RSF_STATUS_LOCKED]) sb.error($sformatf("ep%0d: not locked after an armed pulse", e));
+    end
+  endtask
+
+  // A scheduled flow from src in one slot of every 8 on each plane of slot_planes, with its class
+  // scheduled on every endpoint. The calendar swap and the mode change take the same boundary.
+  task automatic setup_sched(int src, int dst, int cls, bit [3:0] slot_planes, int delay);
+    bit [31:0] mode;
+    longint boundary;
+    lock_all();
+    for (int e = 0; e < cfg.num_ep; e++) write_reg(e, RSF_REG_DELAY, delay);
+    for (int p = 0; p < TB_NUM_PLANES; p++) begin
+      if (!slot_planes[p]) continue;
+      for (int slot = 1; slot < RSF_SLOTS; slot += 8)
+      write_reg(src, RSF_REG_CAL_BASE + 16'(4 * (RSF_SLOTS * p + slot)), dst | (cls << 4) | (1 << 6));
+    end
+    write_reg(src, RSF_REG_CAL_CTRL, 1);
+    mode = RSF_DEF_CLASS_MODE;
+    mode[2*cls+:2] = 2;
+    sb.sched_allowed = 1;
+    commit_all((1 << cfg.num_ep) - 1, RSF_REG_CLASS_MODE, mode, RSF_REG_ACT_CLASS_MODE, boundary);
+  endtask
+
+  // True once any scheduled cell has entered a plane
+  function automatic bit sched_seen();
+    for (int p = 0; p < TB_NUM_PLANES; p++) if (sb.sched_cells[p] != 0) return 1;
+    return 0;
+  endfunction
+
+  // Scheduled drops of one endpoint, from every counter that can hold one
+  task automatic read_sched_drops(int ep, output int total);
+    int counts[RSF_NUM_DROPS];
+    read_drops(ep, counts);
+    total = counts[RSF_DROP_ING_SCHED_CAP] + counts[RSF_DROP_ING_SCHED_UNLOCKED] +
+        counts[RSF_DROP_TX_SCHED_MISS] + counts[RSF_DROP_RSM_SCHED_BP];
+    for (int r = RSF_DROP_SCHED_LATE; r <= RSF_DROP_SCHED_MISMATCH; r++) total += counts[r];
+  endtask
+
+  // Kills a plane while some endpoint has a credit cell that is not an EOP half on its wire
+  task automatic kill_mid_packet(int p, longint limit, output longint kill_time);
+    longint start = cycle;
+    bit found = 0;
+    while (!found && cycle - start < limit) begin
+      @(posedge clk);
+      #1;
+      for (int e = 0; e < cfg.num_ep; e++) if (plane[p].mid_packet_on_wire(e)) found = 1;
+    end
+    if (!found) sb.error($sformatf("plane %0d: no packet in flight to kill it under", p));
+    plane[p].kill();
+    kill_time = cycle;
+    $display("plane %0d killed at cycle %0d", p, kill_time);
+  endtask
+
+  // Down for down_cycles, then up for up_cycles, count times
+  task automatic flap(int p, int down_cycles, int up_cycles, int count);
+    repeat (count) begin
+      plane[p].kill();
+      $display("plane %0d down at cycle %0d for %0d cycles", p, cycle, down_cycles);
+      wait_cycles(down_cycles);
+      plane[p].revive();
+      wait_cycles(up_cycles);
+    end
+  endtask
+
+  // Reset of one endpoint for the given cycles, starting now
+  task automatic reset_endpoint(int ep, int cycles, output longint release_cycle);
+    release_cycle = cycle + cycles;
+    resets.release_at[ep] = release_cycle;
+    wait_cycles(2);
+    if (rst_n[ep] !== 1'b0) sb.error($sformatf("ep%0d did not enter reset", ep));
+    $display("ep%0d held in reset until cycle %0d", ep, release_cycle);
+  endtask
+
+  // An APB read of ID and an AXI beat are both waiting when the reset ends. The read must start
+  // in that first cycle and complete with the ID, and tready must stay low while disabled.
+  task automatic first_cycle_access(int ep, longint release_cycle);
+    rsf_apb_req req = new;
+    bit tvalid_first;
+    bit tready_first;
+    drv[ep].gap_pct = 0;
+    if (drv[ep].idle()) queue_random(ep, 2, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
+    req.addr = RSF_REG_ID;
+    apb[ep].queue.push_back(req);
+    fork
+      begin
+        while (!req.done) wait_cycles(1);
+        if (req.start_time != release_cycle)
+          sb.error($sformatf(
+                   "ep%0d: APB access started at cycle %0d, reset ended at %0d",
+                   ep,
+                   req.start_time,
+                   release_cycle
+                   ));
+        if (req.aborted || req.slverr || req.rdata != RSF_ID_VALUE)
+          sb.error($sformatf(
+                   "ep%0d: first APB read after reset returned %08x (pslverr %0d)",
+                   ep,
+                   req.rdata,
+                   req.slverr
+                   ));
+        else
+          $display(
+              "ep%0d: APB read in the first cycle after reset took %0d cycles",
+              ep,
+              req.end_time - req.start_time
+          );
+      end
+      begin
+        while (cycle <= release_cycle) wait_cycles(1);
+        @(negedge clk);
+        tvalid_first = s_axis_tvalid[ep];
+        tready_first = s_axis_tready[ep];
+      end
+    join
+    if (!tvalid_first) sb.error($sformatf("ep%0d: no AXI beat offered in the first cycle after reset", ep));
+    if (tready_first) sb.error($sformatf("ep%0d: s_axis_tready high while still disabled", ep));
+  endtask
+
+  // Configures and enables an endpoint again after its reset, with the commit taken at a pulse
+  task automatic rejoin(int ep);
+    longint pulses;
+    configure(ep, cfg.plane_mask);
+    pulses = pulse.count;
+    while (pulse.count == pulses) wait_cycles(1);
+    wait_cycles(8);
+    enable(ep);
+    wait_planes(ep, cfg.plane_mask, 20_000);
+  endtask
+
+  // While ep restarts, a peer may lose what it sends toward ep until ep's restart announcement has
+  // reached it, plus margin cycles for the peer to act on it. Packets the peer had not started by
+  // then must still be delivered, including those queued before the reset.
+  task automatic track_restart(int ep, longint reset_cycle, longint margin, longint limit);
+    longint learned[NUM_EP];
+    bit done[NUM_EP];
+    bit busy;
+    longint start = cycle;
+    for (int peer = 0; peer < NUM_EP; peer++) begin
+      learned[peer] = -1;
+      done[peer] = peer == ep || peer >= cfg.num_ep || model.ep_dead[peer];
+    end
+    do begin
+      @(posedge clk);
+      #1;
+      busy = 0;
+      for (int peer = 0; peer < cfg.num_ep; peer++) begin
+        if (done[peer]) continue;
+        busy = 1;
+        for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+          int flow = rsf_flow(peer, ep, c);
+          foreach (model.pending[flow][i]) begin
+            rsf_packet p = model.pending[flow][i];
+            if (p.pkt_no <= model.last_pkt[flow] && !p.must_lose) begin
+              p.may_lose = 1;
+              p.loss_reason = "sent toward a restarting endpoint";
+            end
+          end
+        end
+        if (learned[peer] < 0) begin
+          for (int p = 0; p < TB_NUM_PLANES; p++)
+          if (plane[p].last_restart_out[peer][ep] > reset_cycle) learned[peer] = cycle;
+          if (learned[peer] >= 0) $display("ep%0d: restart of ep%0d reached it at cycle %0d", peer, ep, learned[peer]);
+        end else if (cycle >= learned[peer] + margin) begin
+          int kept = 0;
+          for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+            int flow = rsf_flow(peer, ep, c);
+            foreach (model.pending[flow][i]) begin
+              rsf_packet p = model.pending[flow][i];
+              if (p.pkt_no > model.last_pkt[flow] && !p.must_lose) begin
+                p.may_lose = 0;
+                kept++;
+              end
+            end
+          end
+          $display("ep%0d: %0d packets still queued for ep%0d must be delivered", peer, kept, ep);
+          done[peer] = 1;
+        end
+      end
+    end while (busy && cycle - start < limit);
+    if (busy) sb.error($sformatf("a peer of ep%0d never saw its restart announcement", ep));
+  endtask
+
+  // Per-cycle check of fail-silent on one endpoint for the given cycles
+  task automatic check_silent(int ep, longint cycles);
+    longint start = cycle;
+    int bad = 0;
+    while (cycle - start < cycles) begin
+      @(posedge clk);
+      #1;
+      if (s_axis_tready[ep] !== 1'b0 || m_axis_tvalid[ep] !== 1'b0 || pl_tx_valid[ep] !== '0) begin
+        if (bad < 5)
+          sb.error($sformatf(
+                   "ep%0d: fail-silent broken at cycle %0d (s_axis_tready %b, m_axis_tvalid %b, pl_tx_valid %b)",
+                   ep,
+                   cycle,
+                   s_axis_tready[ep],
+                   m_axis_tvalid[ep],
+                   pl_tx_valid[ep]
+                   ));
+        bad++;
+      end
+    end
+  endtask
+
+  // Commit of new shadow values at every endpoint in ep_mask, all taken at one boundary
+  task automatic commit_all(bit [15:0] ep_mask, bit [15:0] addr, bit [31:0] value,
+                            bit [15:0] active_addr, output longint boundary);
+    bit [31:0] readback;
+    longint pulses;
+    // Stay clear of a boundary so that every endpoint commits for the same one
+    while (pulse.next_pulse - cycle < 600) wait_cycles(16);
+    pulses = pulse.count;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      automatic int ep = e;
+      if (ep_mask[e])
+        fork
+          begin
+            write_reg(ep, addr, value);
+            write_reg(ep, RSF_REG_COMMIT, 1);
+          end
+        join_none
+    end
+    wait fork;
+    if (pulse.count != pulses) sb.error("a boundary passed while the commits were written");
+    while (pulse.count == pulses) wait_cycles(1);
+    boundary = cycle;
+    wait_cycles(16);
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      if (!ep_mask[e]) continue;
+      read_reg(e, active_addr, readback);
+      if (readback != value)
+        sb.error($sformatf(
+                 "ep%0d: active copy of %04x reads %0x after the boundary, %0x committed",
+                 e,
+                 addr,
+                 readback,
+                 value
+                 ));
+    end
+    $display("committed %0x to %04x at the boundary near cycle %0d", value, addr, boundary);
+  endtask
+
   // Test selection for the shared top-level build
   function automatic bit selected(string name);
     string chosen;

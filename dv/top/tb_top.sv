@@ -4,20 +4,30 @@ module tb_top;
   rsf_tb_harness h ();
 
   // tests
+  tb_top_changes u_top_changes ();
   tb_top_dead_peer u_top_dead_peer ();
   tb_top_ep_reset u_top_ep_reset ();
+  tb_top_flap_incast u_top_flap_incast ();
   tb_top_hdr_corrupt u_top_hdr_corrupt ();
   tb_top_incast u_top_incast ();
   tb_top_latent u_top_latent ();
+  tb_top_link_kill u_top_link_kill ();
   tb_top_link_loss u_top_link_loss ();
   tb_top_lost_ctrl u_top_lost_ctrl ();
+  tb_top_peer_reset u_top_peer_reset ();
   tb_top_plane_kill u_top_plane_kill ();
+  tb_top_plane_revive u_top_plane_revive ();
+  tb_top_ram_fault u_top_ram_fault ();
   tb_top_random u_top_random ();
   tb_top_regs u_top_regs ();
   tb_top_review1 u_top_review1 ();
+  tb_top_sched_plane_loss u_top_sched_plane_loss ();
   tb_top_seq_wrap u_top_seq_wrap ();
   tb_top_smoke u_top_smoke ();
+  tb_top_split_dying u_top_split_dying ();
+  tb_top_sync_drain u_top_sync_drain ();
   tb_top_throughput u_top_throughput ();
+  tb_top_two_planes u_top_two_planes ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -25,20 +35,30 @@ module tb_top;
     bit known;
     if (!$value$plusargs("test=%s", chosen)) $fatal(1, "no +test=<name> given");
     known = 0;
+    known |= (chosen == "top_changes");
     known |= (chosen == "top_dead_peer");
     known |= (chosen == "top_ep_reset");
+    known |= (chosen == "top_flap_incast");
     known |= (chosen == "top_hdr_corrupt");
     known |= (chosen == "top_incast");
     known |= (chosen == "top_latent");
+    known |= (chosen == "top_link_kill");
     known |= (chosen == "top_link_loss");
     known |= (chosen == "top_lost_ctrl");
+    known |= (chosen == "top_peer_reset");
     known |= (chosen == "top_plane_kill");
+    known |= (chosen == "top_plane_revive");
+    known |= (chosen == "top_ram_fault");
     known |= (chosen == "top_random");
     known |= (chosen == "top_regs");
     known |= (chosen == "top_review1");
+    known |= (chosen == "top_sched_plane_loss");
     known |= (chosen == "top_seq_wrap");
     known |= (chosen == "top_smoke");
+    known |= (chosen == "top_split_dying");
+    known |= (chosen == "top_sync_drain");
     known |= (chosen == "top_throughput");
+    known |= (chosen == "top_two_planes");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

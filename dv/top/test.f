@@ -1,18 +1,28 @@
 -f rtl/rsf.f
 -f dv/sva.f
 -f dv/tb/tb.f
+dv/top/top_changes/tb_top_changes.sv
 dv/top/top_dead_peer/tb_top_dead_peer.sv
 dv/top/top_ep_reset/tb_top_ep_reset.sv
+dv/top/top_flap_incast/tb_top_flap_incast.sv
 dv/top/top_hdr_corrupt/tb_top_hdr_corrupt.sv
 dv/top/top_incast/tb_top_incast.sv
 dv/top/top_latent/tb_top_latent.sv
+dv/top/top_link_kill/tb_top_link_kill.sv
 dv/top/top_link_loss/tb_top_link_loss.sv
 dv/top/top_lost_ctrl/tb_top_lost_ctrl.sv
+dv/top/top_peer_reset/tb_top_peer_reset.sv
 dv/top/top_plane_kill/tb_top_plane_kill.sv
+dv/top/top_plane_revive/tb_top_plane_revive.sv
+dv/top/top_ram_fault/tb_top_ram_fault.sv
 dv/top/top_random/tb_top_random.sv
 dv/top/top_regs/tb_top_regs.sv
 dv/top/top_review1/tb_top_review1.sv
+dv/top/top_sched_plane_loss/tb_top_sched_plane_loss.sv
 dv/top/top_seq_wrap/tb_top_seq_wrap.sv
 dv/top/top_smoke/tb_top_smoke.sv
+dv/top/top_split_dying/tb_top_split_dying.sv
+dv/top/top_sync_drain/tb_top_sync_drain.sv
 dv/top/top_throughput/tb_top_throughput.sv
+dv/top/top_two_planes/tb_top_two_planes.sv
 dv/top/tb_top.sv
