@@ -61,13 +61,14 @@ described in the test plan under that name.
      - hang
      - Scheduled packets are dropped at ``tlast`` at the cap or while
        unlocked, and never hold the port.
-     - planned: ``sched_plane_down``
+     - ``top_sched_plane_loss``, planned: ``sched_plane_down``
    * - 7
      - Link credits were never re-established after a plane died, so it
        could never return.
      - hang
      - Link restart rule with re-advertised, saturating credits.
-     - ``top_plane_kill``, planned: ``plane_link_credit_restart``
+     - ``top_plane_kill``, ``top_plane_revive``, planned:
+       ``plane_link_credit_restart``
    * - 8
      - A 128-cell scheduled partition could not hold scheduled traffic across
        the D range.
@@ -113,7 +114,7 @@ described in the test plan under that name.
      - requirement missed
      - Control cells carry the receive plane mask and rotate over planes.
        Data goes only on planes both ends use.
-     - ``top_link_loss``
+     - ``top_link_loss``, ``top_link_kill``
    * - 15
      - A powered-off peer filled its credit VOQ and blocked the host input
        port for all traffic.
@@ -137,3 +138,71 @@ described in the test plan under that name.
        period covers twice the worst plane latency after the announcements
        relied upon.
      - ``make model``, planned: ``crd_quiet_drops_old``
+
+State tables and the loss rule
+==============================
+
+Moving the per-window state into pipelined tables and deciding loss from
+plane order got the same kind of review. Its rows are numbered B1 to B5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 12 26 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - One gap expiry per window, armed when a plane went down, missed gaps
+       that opened later. With packets 100 to 111 sprayed round robin and
+       102, 106 and 110 lost on plane 2, the window skipped 102 and then
+       waited a whole gap timeout for 106 and again for 110. A dead link to
+       one receiver kept its senders spraying onto it for up to a refresh
+       period, and each of those gaps waited the full timeout too.
+     - recovery target missed
+     - A missing cell below a present cell is lost once every plane that
+       carries the source's traffic has delivered a later-stamped cell from
+       that source. Control cells carry the receive and transmit masks, and
+       a mask change sends a control cell to every peer.
+     - ``top_plane_kill``, ``top_link_kill`` (recovery time against two
+       refresh periods)
+   * - B2
+     - The short expiry also skipped cells that were only queued. Under
+       3-to-1 incast cell 200 waited in plane 0 after 201 had arrived, plane
+       2 went down, and the window skipped 200. A packet that never touched
+       the dead plane was lost, and every flap did it again.
+     - loss on a lossless class
+     - The same plane-order rule. The long gap timeout stays only as the
+       fallback for a plane that carries nothing from the source.
+     - ``top_flap_incast``
+   * - B3
+     - A sync gave the credit space back while the window's cells still sat
+       in memory. With 40 cells held behind host backpressure and the peer
+       reset, the sync set ``freed = limit = next_seq``, the space was
+       granted again and new cells found the memory full. The old frees
+       then moved the new ``freed``.
+     - credit overcommit
+     - Held cells stay charged as a draining count until reassembly frees
+       them, and each free carries its window's epoch, so an old free
+       returns space without moving the new ``freed``.
+     - ``top_sync_drain``
+   * - B4
+     - A stale eligible bit started a second packet two cells past
+       ``limit``, and the destination dropped it.
+     - loss on a lossless class
+     - Summary bits are hints. A credit packet starts only on a go from the
+       source pipeline, which checks the credit and advances ``next_seq``
+       in the same pass.
+     - The scoreboard check that no credit cell is sent at or past its
+       limit, in every top-level test. A unit test of the source pipeline
+       is planned.
+   * - B5
+     - Raising ``fault`` within 2 cycles of the read of an uncorrectable
+       control word could not be met through the macro latency, the
+       registered output and two flops.
+     - figure not meetable
+     - The check is decoded from the raw macro output into the unit's flag
+       flop, and the limit counts from the cycle the word leaves the macro.
+     - ``top_ram_fault``

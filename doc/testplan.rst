@@ -148,9 +148,22 @@ goes out while a guaranteed window waits.
    * - One flow passes sequence 4,095 while a slow host keeps its window
        full, with no drop and no misorder.
      - ``top_seq_wrap``
-   * - One endpoint is reset under traffic. Its peers resync on their own,
-       and every packet queued after the reset is delivered.
+   * - One endpoint is reset under traffic while its peers hold its flows.
+       The peers drop what they hold from it and resync on their own. Every
+       packet they had not started when its restart announcement reached
+       them is delivered, including packets queued before the reset, and
+       credit is conserved on every flow.
      - ``top_ep_reset``
+   * - A peer resets while this endpoint holds unused credit from it. The
+       old credit carries no cell into the peer's new life, and every packet
+       queued for the peer after it is announced is delivered.
+     - ``top_peer_reset``
+   * - A window holds 40 cells of complete packets behind host backpressure
+       when its source resets. Through the sync they stay charged until
+       delivered or dropped, so with another source and the restarted one
+       asking for the whole credit space, no credit cell is lost and no
+       scheduled cell is dropped except for host backpressure.
+     - ``top_sync_drain``
    * - A destination loses power with 200 packets queued for it. Traffic from
        the same source to other peers, and all other traffic, is still
        delivered.
@@ -241,9 +254,10 @@ Traffic and throughput
        in drop counter order.
      - planned: ``ing_bad_packets``
    * - The endpoint count is lowered at a boundary with packets queued for
-       endpoints beyond it. Those VOQs are flushed and counted, and no cell
-       for them leaves.
-     - planned: ``csr_ep_count_change``
+       the endpoint beyond it, which still sends with the credit it holds.
+       The flushed packets and the refused cells are counted, and then the
+       plane mask is narrowed with traffic running and nothing lost.
+     - ``top_changes``
 
 Planes
 ======
@@ -259,13 +273,31 @@ Planes
        packet is delivered, every endpoint takes the plane down, and after
        revival every endpoint brings it back without a reset.
      - ``top_plane_kill``
-   * - After a plane dies, throughput is back to 4 Gb/s on three planes
-       within two refresh periods, and on four planes after revival.
-     - planned: ``plane_kill_throughput``
+   * - After a plane dies under full load, every endpoint is back to 4 Gb/s
+       on three planes within two refresh periods.
+     - ``top_plane_kill``
+   * - A dead plane comes back without a reset. Every endpoint delivers at
+       least 4 Gb/s on four planes, and the revived plane carries at least
+       15% of the data cells.
+     - ``top_plane_revive``
+   * - A 32-cell packet has cells queued in a plane when it dies and the
+       rest on the other planes. It is dropped whole and counted once.
+     - ``top_split_dying``
+   * - Under 3-to-1 incast, a fourth plane has two short outages and three
+       longer than the keepalive timeout. Only packets with a cell inside
+       the plane when it died may be missing.
+     - ``top_flap_incast``
+   * - The active plane mask goes to two planes and back to four under
+       traffic. No data cell enters a masked plane after the boundary, and
+       nothing is lost or resynced.
+     - ``top_two_planes``
    * - Only the link from plane 0 to endpoint 2 fails. After the keepalive
        timeout plus one refresh period, no peer sends a cell toward it on
        plane 0.
      - ``top_link_loss``
+   * - The same with the link from plane 3 under full load. Every endpoint
+       is back to 4 Gb/s within two refresh periods.
+     - ``top_link_kill``
    * - A data cell header and a control cell header are corrupted. Both are
        dropped and counted, and the packet behind the data cell is never
        delivered.
@@ -279,6 +311,31 @@ Planes
    * - Two endpoints send scheduled traffic one way only on plane 2. The
        plane never goes down.
      - planned: ``plane_oneway_sched_keepalive``
+
+Recovery and restarts
+---------------------
+
+The recovery tests keep every source busy with uniform 64 to 1,500-byte
+packets to the other three endpoints and count the bytes each host receives,
+beat by beat. After the fault we slide a 1,024-cycle window in steps of 64
+cycles. The recovery time is the end of the first window, starting at or
+after the fault, in which every endpoint delivered at least 4 Gb/s (7.8 bytes
+per cycle). The target is two refresh periods, 4,096 cycles at the reset
+value, and each test prints one line of the form ``RECOVERY cycles=N
+target=4096 window=1024``, with N = -1 when the rate never came back. A
+missed target fails the test.
+
+When an endpoint resets, a peer may lose the packets toward it that it
+started before the endpoint's first restart announcement reached it, plus 64
+cycles for the peer to act on it. Every other packet toward it must be
+delivered.
+
+RAM errors are injected through a small module bound into every
+``rsf_ram_sp`` and ``rsf_ram_2p`` model. It finds its endpoint from its
+instance path and is picked by the memory's depth and width, so a test
+refuses a target that is not unique. A control word is flipped just before
+the next read of it, and a cell word right after the write of a middle cell
+of a packet.
 
 Timing grid and scheduled traffic
 =================================
@@ -328,9 +385,11 @@ planned. The timing grid itself is covered through the registers.
    * - A calendar swap while a scheduled cell is in flight. The cell leaves on
        time and the new calendar starts at the boundary.
      - planned: ``sched_calendar_swap``
-   * - The plane carrying a scheduled flow dies under mixed load. Credit
-       traffic keeps its throughput, scheduled drops are counted and
-       ``s_axis_tready`` is never held. The same while unlocked.
+   * - The only plane with a scheduled flow's slots dies under mixed load.
+       Credit traffic is back to 4 Gb/s within two refresh periods, and every
+       lost scheduled packet is counted.
+     - ``top_sched_plane_loss``
+   * - The same while the endpoint is not locked.
      - planned: ``sched_plane_down``
 
 Registers and reset
@@ -359,7 +418,7 @@ Registers and reset
        offered in the first cycle after reset. The read completes,
        ``s_axis_tready`` stays low while disabled, and traffic resumes after
        enable.
-     - ``top_ep_reset``
+     - ``top_ep_reset``, ``top_peer_reset``, ``top_sync_drain``
 
 Safety
 ======
@@ -379,6 +438,17 @@ Safety
        99% figure is reported on the ``TARGET`` line and does not decide the
        test result.
      - ``top_fault_campaign``
+   * - Under traffic, two bits are flipped in a link RAM word of one
+       endpoint and, separately, in a reorder table entry of another.
+       ``fault`` rises within 2 cycles of the word leaving the RAM, the
+       uncorrectable bit of the unit is set in ``FAULT_STATUS``, and both
+       host ports and the plane transmitters stay inactive.
+     - ``top_ram_fault``
+   * - Two bits are flipped in a middle cell of a packet, once in the cell
+       buffer and once in the resequencing memory. Each packet is dropped
+       whole and counted (``ING_UNCORR`` and a reassembly gap, or
+       ``RSM_UNCORR``), and everything else is delivered.
+     - ``top_ram_fault``
    * - With ``latent_fault`` held at power-up, parity, test vector, SECDED
        and CRC checkers all fire and ``fault`` rises. After a reset with the
        input low, the endpoint carries clean traffic with ``fault`` low.
