@@ -17,9 +17,11 @@ module rsf_ram_2p_tap #(
 
   int ep;
   string key;
+  string path;
 
   initial begin
-    ep  = path_endpoint($sformatf("%m"));
+    path = $sformatf("%m");
+    ep = path_endpoint(path);
     key = shape_key(ep, DEPTH, WIDTH, 1);
     if (census.exists(key)) census[key]++;
     else census[key] = 1;
@@ -37,7 +39,7 @@ module rsf_ram_2p_tap #(
       else if (b_en && !b_we) target = b_addr;
       else continue;
       rsf_ram_2p.mem_q[target] = rsf_ram_2p.mem_q[target] ^ req.flip[WIDTH-1:0];
-      req.path = $sformatf("%m");
+      req.path = path;
       req.addr = target;
       req.flip_time = $time;
       req.done = 1;

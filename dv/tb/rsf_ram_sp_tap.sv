@@ -15,11 +15,13 @@ module rsf_ram_sp_tap #(
 
   int ep;
   string key;
+  string path;
   rsf_tap_req armed;
   int armed_addr;
 
   initial begin
-    ep  = path_endpoint($sformatf("%m"));
+    path = $sformatf("%m");
+    ep = path_endpoint(path);
     key = shape_key(ep, DEPTH, WIDTH, 0);
     if (census.exists(key)) census[key]++;
     else census[key] = 1;
@@ -41,7 +43,7 @@ module rsf_ram_sp_tap #(
         continue;
       if (req.mode == TAP_NEXT_READ && en && !we) begin
         rsf_ram_sp.mem_q[addr] = rsf_ram_sp.mem_q[addr] ^ req.flip[WIDTH-1:0];
-        req.path = $sformatf("%m");
+        req.path = path;
         req.addr = addr;
         req.flip_time = $time;
         req.done = 1;
@@ -49,7 +51,7 @@ module rsf_ram_sp_tap #(
                    decode_tag(TAP_MAX_WIDTH'(wdata), WIDTH, src, dst, cls, pkt_no, len, cell_no)) begin
         cells = (len + 63) / 64;
         if (cell_no > 0 && cell_no < cells - 1) begin
-          req.path = $sformatf("%m");
+          req.path = path;
           req.addr = addr;
           req.src = src;
           req.dst = dst;

@@ -437,16 +437,20 @@ module rsf_tb_harness;
 
   // Samples the delivered bytes every step cycles from now on. Recovery is the end of the first
   // window of window cycles, starting at or after now, in which every endpoint in ep_mask
-  // delivered at least gbps_target. It is -1 when that has not happened after limit cycles.
-  task automatic measure_recovery(bit [15:0] ep_mask, int window, int step, real gbps_target,
-                                  longint limit, output longint recovered, output real last_worst);
+  // delivered at least gbps_target, provided every window ending in the next hold cycles does
+  // too. A burst of held packets after a gap skip would otherwise pass for recovery. It is -1
+  // when that has not happened after limit cycles.
+  task automatic measure_recovery(bit [15:0] ep_mask, int window, int step, int hold,
+                                  real gbps_target, longint limit, output longint recovered,
+                                  output real last_worst);
     longint history[NUM_EP][$];
     longint start = cycle;
+    longint candidate = -1;
     int lag = window / step;
     recovered  = -1;
     last_worst = 0.0;
     for (int e = 0; e < NUM_EP; e++) history[e].push_back(rx_bytes[e]);
-    while (cycle - start < limit) begin
+    while (cycle - start < limit + hold) begin
       wait_cycles(step);
       for (int e = 0; e < NUM_EP; e++) history[e].push_back(rx_bytes[e]);
       if (history[0].size() > lag) begin
@@ -457,8 +461,10 @@ module rsf_tb_harness;
           if (ep_mask[e] && rate < worst) worst = rate;
         end
         last_worst = worst;
-        if (worst >= gbps_target) begin
-          recovered = cycle - start;
+        if (worst < gbps_target) candidate = -1;
+        else if (candidate < 0 && cycle - start <= limit) candidate = cycle;
+        if (candidate >= 0 && cycle - candidate >= hold) begin
+          recovered = candidate - start;
           return;
         end
       end
@@ -569,12 +575,12 @@ module rsf_tb_harness;
 
   // An APB read of ID and an AXI beat are both waiting when the reset ends. The read must start
   // in that first cycle and complete with the ID, and tready must stay low while disabled.
-  task automatic first_cycle_access(int ep, longint release_cycle);
+  task automatic first_cycle_access(int ep, longint release_cycle, bit [3:0] class_mask = 4'hF);
     rsf_apb_req req = new;
     bit tvalid_first;
     bit tready_first;
     drv[ep].gap_pct = 0;
-    if (drv[ep].idle()) queue_random(ep, 2, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
+    if (drv[ep].idle()) queue_random(ep, 2, RSF_MIN_PKT_BYTES, 1500, 16'hF, class_mask);
     req.addr = RSF_REG_ID;
     apb[ep].queue.push_back(req);
     fork

@@ -7,6 +7,7 @@ module tb_top_link_kill;
   localparam int PLANE = 3;
   localparam int WINDOW = 1024;
   localparam int STEP = 64;
+  localparam int HOLD = 2048;
   localparam real TARGET_GBPS = 4.0;
 
   initial if (tb_top.h.selected("top_link_kill")) begin
@@ -30,7 +31,7 @@ module tb_top_link_kill;
     kill_time = tb_top.h.cycle;
     tb_top.h.plane[PLANE].kill_link(VICTIM, 1);
     $display("link from plane %0d to ep%0d killed at cycle %0d", PLANE, VICTIM, kill_time);
-    tb_top.h.measure_recovery(16'hF, WINDOW, STEP, TARGET_GBPS, 10 * target, recovered, worst);
+    tb_top.h.measure_recovery(16'hF, WINDOW, STEP, HOLD, TARGET_GBPS, 10 * target, recovered, worst);
     tb_top.h.report_recovery(recovered, worst, WINDOW, target);
 
     // After the keepalive timeout and one refresh period nothing may enter the dead link

@@ -6,6 +6,7 @@ module tb_top_plane_kill;
   localparam int PLANE = 1;
   localparam int WINDOW = 1024;
   localparam int STEP = 64;
+  localparam int HOLD = 2048;
   localparam real TARGET_GBPS = 4.0;
 
   initial if (tb_top.h.selected("top_plane_kill")) begin
@@ -32,7 +33,7 @@ module tb_top_plane_kill;
 
     // Recovery is the end of the first full window after the kill at 4 Gb/s on every endpoint
     tb_top.h.kill_mid_packet(PLANE, 4_000, kill_time);
-    tb_top.h.measure_recovery(16'hF, WINDOW, STEP, TARGET_GBPS, 10 * target, recovered, worst);
+    tb_top.h.measure_recovery(16'hF, WINDOW, STEP, HOLD, TARGET_GBPS, 10 * target, recovered, worst);
     tb_top.h.report_recovery(recovered, worst, WINDOW, target);
 
     for (int e = 0; e < TB_NUM_EP; e++)

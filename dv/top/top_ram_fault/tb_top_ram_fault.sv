@@ -101,9 +101,26 @@ module tb_top_ram_fault;
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 600_000;
     tb_top.h.bring_up();
+
+    // Control words first, on two endpoints that nobody else waits for afterwards
+    tb_top.h.queue_random(LINK_EP, 400, RSF_MIN_PKT_BYTES, 1500, 16'h1 << REORDER_EP | 16'h1 << SOURCE, 4'hF);
+    tb_top.h.wait_cycles(3_000);
+    req = make_req(REORDER_EP, RSF_REORDER_ENTRIES, 16, 0, TAP_NEXT_READ);
+    inject(req);
+    if (req.done) expect_fault(REORDER_EP, req, RSF_UNIT_ROB);
+    retire(REORDER_EP);
+
+    req = make_req(LINK_EP, RSF_CBUF_CELLS, 32, 1, TAP_NEXT_READ);
+    inject(req);
+    if (req.done) expect_fault(LINK_EP, req, RSF_UNIT_ING);
+    retire(LINK_EP);
+
+    // The source also received from the failed endpoint, so its receive drops are not predicted
+    for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) tb_top.h.model.free_mask[SOURCE][r] = 1;
+
+    // Payload words on a flow of 32-cell packets between the two healthy endpoints
     flow = rsf_flow(SOURCE, SINK, CLASS);
     for (int n = 0; n < 30; n++) void'(tb_top.h.drv[SOURCE].send(SINK, CLASS, RSF_MAX_PKT_BYTES));
-    tb_top.h.queue_random(2, 40, RSF_MIN_PKT_BYTES, 1500, 16'h8, 4'hF);
     tb_top.h.wait_cycles(1_000);
 
     // Cell buffer: the cell is never sent, its number is used, and the sink drops the packet
@@ -138,22 +155,7 @@ module tb_top_ram_fault;
       end
     end
     tb_top.h.wait_quiescent(300_000, 2 * tb_top.h.cfg.refresh + 512);
-    tb_top.h.final_checks(1, 1);
-
-    // Control words: fault within the limit, then fail-silent
-    for (int e = 0; e < TB_NUM_EP; e++)
-    tb_top.h.queue_random(e, 200, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
-    tb_top.h.wait_cycles(3_000);
-    req = make_req(LINK_EP, RSF_CBUF_CELLS, 32, 1, TAP_NEXT_READ);
-    inject(req);
-    if (req.done) expect_fault(LINK_EP, req, RSF_UNIT_ING);
-    retire(LINK_EP);
-
-    req = make_req(REORDER_EP, RSF_REORDER_ENTRIES, 16, 0, TAP_NEXT_READ);
-    inject(req);
-    if (req.done) expect_fault(REORDER_EP, req, RSF_UNIT_ROB);
-    retire(REORDER_EP);
-
+    tb_top.h.final_checks(1, 0);
     tb_top.h.finish("top_ram_fault");
   end
 endmodule

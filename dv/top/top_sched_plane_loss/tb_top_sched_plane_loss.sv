@@ -10,6 +10,7 @@ module tb_top_sched_plane_loss;
   localparam int SCHED_GAP = 160;
   localparam int WINDOW = 1024;
   localparam int STEP = 64;
+  localparam int HOLD = 2048;
   localparam real TARGET_GBPS = 4.0;
 
   rsf_packet sched_packets[$];
@@ -60,7 +61,7 @@ module tb_top_sched_plane_loss;
     end
     plane_dead = 1;
     tb_top.h.kill_mid_packet(PLANE, 4_000, kill_time);
-    tb_top.h.measure_recovery(16'hF, WINDOW, STEP, TARGET_GBPS, 10 * target, recovered, worst);
+    tb_top.h.measure_recovery(16'hF, WINDOW, STEP, HOLD, TARGET_GBPS, 10 * target, recovered, worst);
     tb_top.h.report_recovery(recovered, worst, WINDOW, target);
     tb_top.h.wait_cycles(4 * tb_top.h.cfg.refresh);
     sched_running = 0;

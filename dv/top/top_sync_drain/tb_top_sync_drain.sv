@@ -68,7 +68,7 @@ module tb_top_sync_drain;
     fork
       tb_top.h.track_restart(SOURCE, reset_cycle, ACT_MARGIN, 100_000);
       begin
-        tb_top.h.first_cycle_access(SOURCE, release_cycle);
+        tb_top.h.first_cycle_access(SOURCE, release_cycle, 4'h7);
         tb_top.h.rejoin(SOURCE);
         tb_top.h.queue_random(SOURCE, 60, RSF_MIN_PKT_BYTES, 1500, 16'h1 << SINK, 4'h7);
       end
