@@ -471,6 +471,20 @@ module rsf_tb_harness;
     end
   endtask
 
+  // Keeps at least depth uniform packets queued at every source in ep_mask while load_on is set,
+  // so that a rate window never measures an idle source
+  bit load_on;
+
+  task automatic keep_loaded(bit [15:0] ep_mask, int depth, bit [3:0] class_mask);
+    load_on = 1;
+    while (load_on) begin
+      for (int e = 0; e < cfg.num_ep; e++)
+      if (ep_mask[e] && drv[e].queue.size() < depth)
+        queue_random(e, depth - drv[e].queue.size(), RSF_MIN_PKT_BYTES, 1500, ep_mask, class_mask);
+      wait_cycles(64);
+    end
+  endtask
+
   // One line for the results table, and an error when the target is missed
   task automatic report_recovery(longint recovered, real last_worst, int window, longint target);
     bit starved = 0;

@@ -22,8 +22,9 @@ module tb_top_link_kill;
     tb_top.h.cfg.watchdog_cycles = 700_000;
     tb_top.h.bring_up();
     target = 2 * tb_top.h.cfg.refresh;
-    for (int e = 0; e < TB_NUM_EP; e++)
-    tb_top.h.queue_random(e, 360, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
+    fork
+      tb_top.h.keep_loaded(16'hF, 40, 4'hF);
+    join_none
     tb_top.h.wait_cycles(4_000);
 
     // Cells queued in the plane toward the victim are lost with the link
@@ -33,6 +34,7 @@ module tb_top_link_kill;
     $display("link from plane %0d to ep%0d killed at cycle %0d", PLANE, VICTIM, kill_time);
     tb_top.h.measure_recovery(16'hF, WINDOW, STEP, HOLD, TARGET_GBPS, 10 * target, recovered, worst);
     tb_top.h.report_recovery(recovered, worst, WINDOW, target);
+    tb_top.h.load_on = 0;
 
     // After the keepalive timeout and one refresh period nothing may enter the dead link
     grace = tb_top.h.cfg.ka_timeout + tb_top.h.cfg.refresh + 256;

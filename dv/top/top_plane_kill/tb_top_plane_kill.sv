@@ -22,10 +22,11 @@ module tb_top_plane_kill;
     target = 2 * tb_top.h.cfg.refresh;
 
     // Long packets first so that the kill cuts packets spread over every plane, then uniform load
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      tb_top.h.queue_random(e, 40, 1024, RSF_MAX_PKT_BYTES, 16'hF, 4'hF);
-      tb_top.h.queue_random(e, 320, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
-    end
+    for (int e = 0; e < TB_NUM_EP; e++)
+    tb_top.h.queue_random(e, 40, 1024, RSF_MAX_PKT_BYTES, 16'hF, 4'hF);
+    fork
+      tb_top.h.keep_loaded(16'hF, 40, 4'hF);
+    join_none
     tb_top.h.wait_cycles(2_000);
     tb_top.h.worst_rate(16'hF, WINDOW, 2, baseline);
     $display("before the kill the slowest endpoint delivers %0.2f Gb/s over %0d cycles", baseline,
@@ -35,6 +36,7 @@ module tb_top_plane_kill;
     tb_top.h.kill_mid_packet(PLANE, 4_000, kill_time);
     tb_top.h.measure_recovery(16'hF, WINDOW, STEP, HOLD, TARGET_GBPS, 10 * target, recovered, worst);
     tb_top.h.report_recovery(recovered, worst, WINDOW, target);
+    tb_top.h.load_on = 0;
 
     for (int e = 0; e < TB_NUM_EP; e++)
     tb_top.h.wait_planes(e, 4'hF & ~(4'h1 << PLANE), 4 * tb_top.h.cfg.ka_timeout);

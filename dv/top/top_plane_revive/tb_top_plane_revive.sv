@@ -19,8 +19,9 @@ module tb_top_plane_revive;
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 700_000;
     tb_top.h.bring_up();
-    for (int e = 0; e < TB_NUM_EP; e++)
-    tb_top.h.queue_random(e, 450, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
+    fork
+      tb_top.h.keep_loaded(16'hF, 40, 4'hF);
+    join_none
     tb_top.h.wait_cycles(2_000);
 
     tb_top.h.kill_mid_packet(PLANE, 4_000, kill_time);
@@ -40,8 +41,7 @@ module tb_top_plane_revive;
     cells_plane = tb_top.h.plane[PLANE].data_in_cells - cells_before[PLANE];
     $display("after revival: slowest endpoint %0.2f Gb/s over %0d-cycle windows, plane %0d carried %0d of %0d data cells",
              worst, WINDOW, PLANE, cells_plane, cells_total);
-    for (int e = 0; e < TB_NUM_EP; e++)
-    if (tb_top.h.drv[e].idle()) tb_top.h.sb.error($sformatf("ep%0d ran out of packets before the rate windows ended", e));
+    tb_top.h.load_on = 0;
     if (worst < TARGET_GBPS)
       tb_top.h.sb.error($sformatf("rate on four planes %0.2f Gb/s, below %0.1f", worst, TARGET_GBPS));
     if (cells_plane * 100 < cells_total * MIN_SHARE_PCT)

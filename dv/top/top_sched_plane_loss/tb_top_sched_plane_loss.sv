@@ -46,8 +46,9 @@ module tb_top_sched_plane_loss;
     tb_top.h.setup_sched(SCHED_SOURCE, SCHED_SINK, SCHED_CLASS, 4'h1 << PLANE, RSF_DEF_DELAY);
 
     // Scheduled packets share the source's host port with credit packets
-    for (int e = 0; e < TB_NUM_EP; e++)
-    tb_top.h.queue_random(e, 360, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'h7);
+    fork
+      tb_top.h.keep_loaded(16'hF, 40, 4'h7);
+    join_none
     sched_running = 1;
     tb_top.h.wait_cycles(4_000);
     if (!tb_top.h.sched_seen())
@@ -63,6 +64,7 @@ module tb_top_sched_plane_loss;
     tb_top.h.kill_mid_packet(PLANE, 4_000, kill_time);
     tb_top.h.measure_recovery(16'hF, WINDOW, STEP, HOLD, TARGET_GBPS, 10 * target, recovered, worst);
     tb_top.h.report_recovery(recovered, worst, WINDOW, target);
+    tb_top.h.load_on = 0;
     tb_top.h.wait_cycles(4 * tb_top.h.cfg.refresh);
     sched_running = 0;
 
