@@ -14,6 +14,7 @@ class rsf_plane_model;
   longint misrouted;
   longint dead_link_losses;
   longint last_dead_link_loss = -1;
+  longint killed_cells;
 
   // An endpoint whose fault output is high may cut a cell short
   bit ep_silenced[TB_NUM_EP];
@@ -112,6 +113,7 @@ class rsf_plane_model;
   endfunction
 
   function void flush_link(int ep, string why);
+    killed_cells += out_queue[ep].size();
     foreach (out_queue[ep][i]) sb.link_lost(index, out_queue[ep][i], why);
     out_queue[ep].delete();
     credit_owed[ep] = 0;
@@ -190,6 +192,7 @@ class rsf_plane_model;
     if (!link_ok(ep)) begin
       void'(sb.link_check(index, ep, item));
       sb.trace("dead", index, item, now);
+      killed_cells++;
       sb.link_lost(index, item, "plane or link down");
       return;
     end

@@ -84,6 +84,9 @@ class rsf_ref_model;
   // Endpoints taken out for good; packets to them may be lost
   bit ep_dead[RSF_NUM_EP];
 
+  // Sources a receiver filters out, so their control cells never reach the stale check
+  bit src_refused[RSF_NUM_EP][RSF_NUM_EP];
+
   function new(rsf_tb_config settings);
     cfg = settings;
   endfunction
@@ -180,6 +183,7 @@ class rsf_ref_model;
     bit restart = payload[RSF_CTL_RESTART];
     int peer = h.src;
 
+    if (src_refused[ep][peer]) return 0;
     note_ctl_order(ep, peer, h.seq, restart, plane, now);
 
     if (!restart && ctl_seq_valid[ep][peer]) begin

@@ -693,7 +693,13 @@ module rsf_tb_harness;
         end
       end
     end while (busy && cycle - start < limit);
-    if (busy) sb.error($sformatf("a peer of ep%0d never saw its restart announcement", ep));
+    for (int peer = 0; peer < cfg.num_ep; peer++) begin
+      if (done[peer]) continue;
+      sb.error($sformatf("ep%0d never received a restart announcement from ep%0d", peer, ep));
+      for (int p = 0; p < TB_NUM_PLANES; p++)
+      $display("plane %0d: %0d control cells from ep%0d to ep%0d, last announcement at cycle %0d",
+               p, plane[p].ctrl_out[peer][ep], ep, peer, plane[p].last_restart_out[peer][ep]);
+    end
   endtask
 
   // Per-cycle check of fail-silent on one endpoint for the given cycles

@@ -23,6 +23,12 @@ module tb_top_changes;
     tb_top.h.wait_cycles(2_000);
     while (!tb_top.h.drv[REMOVED].idle()) tb_top.h.wait_cycles(64);
 
+    // The removed endpoint's host stops, so packets for it are still queued at the change
+    tb_top.h.mon[REMOVED].ready_pct = 0;
+    for (int e = 0; e < TB_NUM_EP; e++)
+    if (KEPT[e]) tb_top.h.queue_random(e, 12, 1024, 1500, 16'h1 << REMOVED, 4'hF);
+    tb_top.h.wait_cycles(3_000);
+
     // Everything still queued for the removed endpoint may go, and its own traffic is refused
     tb_top.h.model.ep_dead[REMOVED] = 1;
     foreach (tb_top.h.model.pending[f])
@@ -39,6 +45,14 @@ module tb_top_changes;
       tb_top.h.model.free_mask[e][RSF_DROP_RX_SRC_DISABLED] = 1;
     end
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_out = 1;
+    while (tb_top.h.pulse.next_pulse - tb_top.h.cycle < 600) tb_top.h.wait_cycles(16);
+    fork
+      begin
+        automatic longint pulses = tb_top.h.pulse.count;
+        while (tb_top.h.pulse.count == pulses) tb_top.h.wait_cycles(1);
+        for (int e = 0; e < TB_NUM_EP; e++) if (KEPT[e]) tb_top.h.model.src_refused[e][REMOVED] = 1;
+      end
+    join_none
     tb_top.h.commit_all(KEPT, RSF_REG_EP_COUNT, REMOVED, RSF_REG_ACT_EP_COUNT, boundary);
 
     // The removed endpoint still counts four and spends the credit it holds

@@ -8,7 +8,6 @@ module tb_top_flap_incast;
   localparam int PACKETS_PER_SOURCE = 150;
 
   initial if (tb_top.h.selected("top_flap_incast")) begin
-    int lost;
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 600_000;
     tb_top.h.bring_up();
@@ -25,11 +24,8 @@ module tb_top_flap_incast;
 
     // The scoreboard fails any missing packet that lost no cell in the plane
     tb_top.h.wait_quiescent(300_000, 2 * tb_top.h.cfg.refresh + 512);
-    lost = 0;
-    foreach (tb_top.h.model.pending[f])
-    foreach (tb_top.h.model.pending[f][i]) if (tb_top.h.model.pending[f][i].must_lose) lost++;
-    $display("packets with a cell lost in plane %0d and not delivered: %0d, plane cells lost %0d",
-             FLAPPER, lost, tb_top.h.plane[FLAPPER].dead_link_losses);
+    $display("cells lost inside plane %0d: %0d", FLAPPER,
+             tb_top.h.plane[FLAPPER].killed_cells + tb_top.h.plane[FLAPPER].dead_link_losses);
     tb_top.h.final_checks(1, 0);
     tb_top.h.finish("top_flap_incast");
   end
