@@ -75,9 +75,14 @@ module tb_top_ram_fault;
     tb_top.h.read_reg(ep, RSF_REG_FAULT_STATUS_LO, status_lo);
     tb_top.h.read_reg(ep, RSF_REG_FAULT_STATUS_HI, status_hi);
     status = {status_hi, status_lo};
-    if (!status[RSF_CHK_W*unit+RSF_CHK_ECC2])
-      tb_top.h.sb.error($sformatf("ep%0d: FAULT_STATUS %016x lacks the uncorrectable bit of unit %0d", ep,
-                                  status, unit));
+    // The reorder table has parity and the link RAM SECDED, so either class names the error
+    if (!status[RSF_CHK_W*unit+RSF_CHK_ECC2] && !status[RSF_CHK_W*unit+RSF_CHK_PARITY])
+      tb_top.h.sb.error($sformatf(
+                        "ep%0d: FAULT_STATUS %016x has neither the uncorrectable nor the parity bit of unit %0d",
+                        ep,
+                        status,
+                        unit
+                        ));
   endtask
 
   // A faulted endpoint is gone for the rest of the run
