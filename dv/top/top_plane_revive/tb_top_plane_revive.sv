@@ -24,9 +24,13 @@ module tb_top_plane_revive;
     join_none
     tb_top.h.wait_cycles(2_000);
 
+    // The fabric settles on three planes before the plane returns, so the rate windows see
+    // only the revival
     tb_top.h.kill_mid_packet(PLANE, 4_000, kill_time);
+    tb_top.h.wait_cycles(2 * tb_top.h.cfg.refresh);
     for (int e = 0; e < TB_NUM_EP; e++)
     tb_top.h.wait_planes(e, 4'hF & ~(4'h1 << PLANE), 4 * tb_top.h.cfg.ka_timeout);
+    tb_top.h.wait_cycles(2 * tb_top.h.cfg.refresh);
 
     tb_top.h.plane[PLANE].revive();
     $display("plane %0d revived at cycle %0d", PLANE, tb_top.h.cycle);
