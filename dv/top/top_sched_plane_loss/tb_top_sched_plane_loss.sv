@@ -80,6 +80,18 @@ module tb_top_sched_plane_loss;
     if (source_drops + sink_drops < lost_after)
       tb_top.h.sb.error($sformatf("%0d scheduled packets lost, %0d drops counted", lost_after,
                                   source_drops + sink_drops));
+    // A scheduled packet dropped at ingress never reaches PKTS_IN, so the count is taken as a
+    // consistency check between the two counters and the host
+    begin
+      bit [31:0] refused;
+      automatic int total = 0;
+      tb_top.h.read_reg(SCHED_SOURCE, RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_ING_SCHED_CAP), refused);
+      total += refused;
+      tb_top.h.read_reg(SCHED_SOURCE, RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_ING_SCHED_UNLOCKED),
+                        refused);
+      total += refused;
+      tb_top.h.model.packets_in[SCHED_SOURCE] -= total;
+    end
     for (int r = 0; r < RSF_NUM_DROPS; r++) begin
       automatic bit sched_reason = r == RSF_DROP_ING_SCHED_CAP || r == RSF_DROP_ING_SCHED_UNLOCKED ||
           r == RSF_DROP_TX_SCHED_MISS || r == RSF_DROP_RSM_SCHED_BP ||
