@@ -320,10 +320,12 @@ packets to the other three endpoints and count the bytes each host receives,
 beat by beat. After the fault we slide a 1,024-cycle window in steps of 64
 cycles. The recovery time is the end of the first window, starting at or
 after the fault, in which every endpoint delivered at least 4 Gb/s (7.8 bytes
-per cycle). The target is two refresh periods, 4,096 cycles at the reset
-value, and each test prints one line of the form ``RECOVERY cycles=N
-target=4096 window=1024``, with N = -1 when the rate never came back. A
-missed target fails the test.
+per cycle), provided that every window ending in the next 2,048 cycles does
+too. Without that condition the burst of packets released by a gap skip
+could pass for recovery. The target is two refresh periods, 4,096 cycles at
+the reset value, and each test prints one line of the form ``RECOVERY
+cycles=N target=4096 window=1024``, with N = -1 when the rate never came
+back. A missed target fails the test.
 
 When an endpoint resets, a peer may lose the packets toward it that it
 started before the endpoint's first restart announcement reached it, plus 64
@@ -441,8 +443,8 @@ Safety
    * - Under traffic, two bits are flipped in a link RAM word of one
        endpoint and, separately, in a reorder table entry of another.
        ``fault`` rises within 2 cycles of the word leaving the RAM, the
-       uncorrectable bit of the unit is set in ``FAULT_STATUS``, and both
-       host ports and the plane transmitters stay inactive.
+       unit's uncorrectable or parity bit is set in ``FAULT_STATUS``, and
+       both host ports and the plane transmitters stay inactive.
      - ``top_ram_fault``
    * - Two bits are flipped in a middle cell of a packet, once in the cell
        buffer and once in the resequencing memory. Each packet is dropped
