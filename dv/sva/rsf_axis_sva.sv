@@ -40,12 +40,17 @@ module rsf_axis_sva #(
       {tkeep, tlast, tid, tdest, tuser}
   ));
 
-  // Byte qualifiers, full beats except the last one of a packet
+  // Abort flag of the egress port, low on the ingress port
+  wire abort = CHECK_TUSER && tuser[USER_W-1];
+
+  // Byte qualifiers, full beats except the last one of a packet, which an abort leaves empty
   a_keep_full :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep);
   a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast |->
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast && !abort |->
                    tkeep[0] && ((tkeep & (tkeep + 1'b1)) == '0));
+  a_abort_null :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && abort |-> tkeep == '0);
 
   // Nothing moves in reset, checked from the second edge for the reason given in rsf_apb_sva
   if (DUT_IS_SOURCE) begin : g_source
@@ -76,4 +81,22 @@ module rsf_axis_sva #(
 
   a_packet_length :
   assert property (@(posedge clk) disable iff (!rst_n) beat |-> beats_q[stream] < MAX_BEATS);
+
+  // An abort closes a packet that is open on its own stream
+  a_abort_open :
+  assert property (@(posedge clk) disable iff (!rst_n) beat && abort |-> beats_q[stream] != '0);
+
+  // Beats that cut into an open packet of another stream of the same tid, counted for the tests
+  // that must show such interleaving
+  logic other_open;
+  logic [31:0] cut_ins_q;
+  always @(*) begin
+    other_open = 1'b0;
+    for (int d = 0; d < (1 << DEST_W); d++)
+    if (d != int'(tdest) && beats_q[{tid, DEST_W'(d)}] != '0) other_open = 1'b1;
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_ins_q <= '0;
+    else if (beat && other_open) cut_ins_q <= cut_ins_q + 32'd1;
+  end
 endmodule

@@ -29,6 +29,51 @@ class rsf_fault_rule;
   int fired_value;
 endclass
 
+// Fate of a scheduled cell at the destination
+typedef enum int {
+  SCHED_IN_FLIGHT,
+  SCHED_RELEASE,
+  SCHED_DROP,
+  SCHED_EITHER,
+  SCHED_DISCARD
+} rsf_sched_verdict_e;
+
+// A scheduled cell from the source plane port to the destination host port
+class rsf_sched_cell;
+  int src;
+  int dst;
+  int cls;
+  int plane;
+  int seq;
+  int pkt_no;
+  int cell_no;
+  int len;
+  int stamp;
+  longint sent;
+  longint stamp_time = -1;
+  int delay;
+  longint release_time;
+  longint arrived = -1;
+  rsf_sched_verdict_e verdict = SCHED_IN_FLIGHT;
+  int reason = -1;
+  longint due = -1;
+  longint due_alt = -1;
+  longint shown = -1;
+  bit held_off;
+  bit abort_here;
+  bit abort_seen;
+endclass
+
+// Cells due at one destination in one cycle
+class rsf_sched_due;
+  rsf_sched_cell cells[$];
+endclass
+
+// One calendar bank, entries as written over APB
+class rsf_sched_calendar;
+  bit [7:0] entry[TB_NUM_PLANES][RSF_SLOTS];
+endclass
+
 // A control cell as judged by the model, kept while it can still swap with a later one
 typedef struct {
   longint finish;
@@ -84,6 +129,58 @@ class rsf_ref_model;
   // Endpoints taken out for good; packets to them may be lost
   bit ep_dead[RSF_NUM_EP];
 
+  // Scheduled class. Cells that come within SCHED_RX_SLACK cycles of a drop rule may go either
+  // way, because the cycle in which the destination judges a cell lies a few cycles after its last
+  // beat at the receive pins.
+  localparam int SCHED_CLOSE = 8;
+  localparam int SCHED_FAR_MARGIN = 64;
+  localparam int SCHED_RX_SLACK = 40;
+  localparam int SCHED_STEP_NEAR = 4;
+  localparam longint SCHED_FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  bit sched_on;
+  bit sched_armed;
+  bit [TB_NUM_EP-1:0] lock_mask;
+  bit locked[RSF_NUM_EP];
+  longint tb_load;
+  longint lock_pulse = -1;
+  longint lock_latency;
+  longint pulse_anchor;
+  int pulses_off_grid;
+
+  // Timebase as a list of steps: cal_time in cycle x is x + step_offset[i] from step_edge[i] on
+  longint step_edge[$];
+  longint step_offset[$];
+
+  // D per superframe, counted from the lock, and class modes per endpoint from a cycle on
+  longint delay_from_sf[$];
+  int delay_value[$];
+  longint mode_from[RSF_NUM_EP][$];
+  bit [7:0] mode_value[RSF_NUM_EP][$];
+  int sched_part[RSF_NUM_EP];
+
+  // Calendars in force per endpoint from a superframe on
+  longint cal_from_sf[RSF_NUM_EP][$];
+  rsf_sched_calendar cal_active[RSF_NUM_EP][$];
+
+  rsf_sched_cell sched_cells[longint];
+  rsf_sched_cell sched_list[$];
+  rsf_sched_due due_at[longint];
+  rsf_sched_cell held[RSF_NUM_EP][$];
+  rsf_sched_cell plane_tail[RSF_NUM_EP][TB_NUM_PLANES];
+  int sched_seq_next[TB_NUM_FLOWS];
+  bit sched_seq_valid[TB_NUM_FLOWS];
+  int packet_kind[longint];
+  int packet_broken[longint];
+  bit packet_loose[longint];
+
+  int sched_maybe[RSF_NUM_EP][RSF_NUM_DROPS];
+  int sched_arrived[RSF_NUM_EP];
+  int sched_shown[RSF_NUM_EP];
+  int sched_discarded[RSF_NUM_EP];
+  int sched_lost;
+  int ing_sched_dropped;
+
   function new(rsf_tb_config settings);
     cfg = settings;
   endfunction
@@ -98,6 +195,15 @@ class rsf_ref_model;
   // Ingress took the last beat
   function void accepted(rsf_packet p, longint now);
     p.accept_time = now;
+    if (sched_on && class_mode(p.src, p.cls, now) == RSF_MODE_SCHED && !locked[p.src]) begin
+      exp_drop[p.src][RSF_DROP_ING_SCHED_UNLOCKED]++;
+      ing_sched_dropped++;
+      p.must_lose   = 1;
+      p.loss_reason = "scheduled packet while not locked";
+      pending[rsf_flow(p.src, p.dst, p.cls)].push_back(p);
+      accepted_count++;
+      return;
+    end
     if (ep_dead[p.dst]) begin
       p.may_lose = 1;
       p.loss_reason = "destination dead";
@@ -347,5 +453,341 @@ class rsf_ref_model;
       end
     endcase
     return 1;
+  endfunction
+
+  // Scheduled class: configuration as software applies it
+
+  function int class_mode(int ep, int cls, longint now);
+    bit [7:0] modes = RSF_DEF_CLASS_MODE;
+    foreach (mode_from[ep][i]) if (mode_from[ep][i] <= now) modes = mode_value[ep][i];
+    return modes[2*cls+:2];
+  endfunction
+
+  function void set_class_mode(int ep, bit [7:0] modes, longint from);
+    mode_from[ep].push_back(from);
+    mode_value[ep].push_back(modes);
+  endfunction
+
+  function void set_delay(longint from_sf, int delay);
+    delay_from_sf.push_back(from_sf);
+    delay_value.push_back(delay);
+  endfunction
+
+  function int delay_at(longint sf);
+    int delay = RSF_DEF_DELAY;
+    foreach (delay_from_sf[i]) if (delay_from_sf[i] <= sf) delay = delay_value[i];
+    return delay;
+  endfunction
+
+  function void set_calendar(int ep, longint from_sf, rsf_sched_calendar calendar);
+    cal_from_sf[ep].push_back(from_sf);
+    cal_active[ep].push_back(calendar);
+  endfunction
+
+  function rsf_sched_calendar calendar_at(int ep, longint sf);
+    rsf_sched_calendar found;
+    foreach (cal_from_sf[ep][i]) if (cal_from_sf[ep][i] <= sf) found = cal_active[ep][i];
+    return found;
+  endfunction
+
+  // Timebase
+
+  function bit timebase_known();
+    return step_edge.size() != 0;
+  endfunction
+
+  function longint time_at(longint at);
+    int i = step_edge.size() - 1;
+    while (i > 0 && step_edge[i] > at) i--;
+    return at + step_offset[i];
+  endfunction
+
+  // First cycle at or after from in which the timebase reads t, -1 when a step jumps over it
+  function longint edge_at(longint t, longint from);
+    for (int i = 0; i < step_edge.size(); i++) begin
+      longint x = t - step_offset[i];
+      longint segment_end = i + 1 < step_edge.size() ? step_edge[i+1] : SCHED_FOREVER;
+      if (x >= step_edge[i] && x < segment_end && x >= from) return x;
+    end
+    return -1;
+  endfunction
+
+  function longint superframe_of(longint t);
+    if (t < tb_load) return -1 - (tb_load - t - 1) / RSF_SF_CYCLES;
+    return (t - tb_load) / RSF_SF_CYCLES;
+  endfunction
+
+  // The 48-bit time of a 24-bit stamp sent in cycle sent
+  function longint stamp_time(int stamp, longint sent);
+    longint close_by = time_at(sent);
+    longint diff = (longint'(stamp) - close_by) & 64'hFF_FFFF;
+    if (diff >= 64'h80_0000) diff -= 64'h100_0000;
+    return close_by + diff;
+  endfunction
+
+  // The first stamp after the lock fixes the offset between cycles and the timebase; returns the
+  // cycles from the locking pulse at the pins to the cycle that reads TB_LOAD
+  function longint learn_timebase(int stamp, longint sent);
+    longint base = tb_load - lock_pulse;
+    longint diff = (longint'(stamp) - sent - base) & 64'hFF_FFFF;
+    longint offset;
+    if (diff >= 64'h80_0000) diff -= 64'h100_0000;
+    offset = base + diff;
+    lock_latency = tb_load - offset - lock_pulse;
+    step_edge.push_back(tb_load - offset);
+    step_offset.push_back(offset);
+    pulse_anchor = lock_pulse;
+    return lock_latency;
+  endfunction
+
+  // Rising edge of sf_pulse at the pins. The first one after arming locks; later ones off the
+  // grid step the timebase so that it reads the value of the nearest nominal boundary.
+  function void sched_pulse(longint now);
+    longint nominal;
+    longint deviation;
+    if (sched_armed && lock_pulse < 0) begin
+      lock_pulse = now;
+      for (int e = 0; e < TB_NUM_EP; e++) locked[e] = lock_mask[e];
+      return;
+    end
+    if (!timebase_known()) return;
+    nominal = pulse_anchor + ((now - pulse_anchor + RSF_SF_CYCLES / 2) / RSF_SF_CYCLES) * RSF_SF_CYCLES;
+    deviation = now - nominal;
+    if (deviation >= -1 && deviation <= 1) return;
+    pulses_off_grid++;
+    add_step(now + lock_latency, step_offset[$] - deviation, now);
+    pulse_anchor = now;
+  endfunction
+
+  function void add_step(longint at, longint offset, longint now);
+    step_edge.push_back(at);
+    step_offset.push_back(offset);
+    for (int e = 0; e < TB_NUM_EP; e++)
+    foreach (held[e][i]) if (held[e][i].due >= now) retime(held[e][i], at, offset);
+  endfunction
+
+  // A held cell next to a step may leave on the old or the new grid or be dropped as late,
+  // because the release is handed to the output a few cycles ahead
+  function void retime(rsf_sched_cell c, longint at, longint offset);
+    longint x = c.release_time - offset;
+    if (c.due < at - SCHED_STEP_NEAR) return;
+    unlist_due(c);
+    if (c.due <= at + SCHED_STEP_NEAR || (x >= at && x <= at + SCHED_STEP_NEAR)) begin
+      c.due_alt = x >= at ? x : -1;
+      loosen(c, RSF_DROP_SCHED_LATE);
+      list_due(c);
+    end else if (x < at) begin
+      if (c.verdict == SCHED_EITHER) c.due = -1;
+      else judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
+    end else begin
+      c.due = x;
+      list_due(c);
+    end
+  endfunction
+
+  function void loosen(rsf_sched_cell c, int reason);
+    if (c.verdict == SCHED_RELEASE) begin
+      c.verdict = SCHED_EITHER;
+      c.reason  = reason;
+      if (reason >= 0) sched_maybe[c.dst][reason]++;
+      mark_packet(c, 0);
+    end
+  endfunction
+
+  // Scheduled cells at the plane input and at the destination
+
+  function longint sched_key(int src, int dst, int cls, int pkt_no, int cell_no);
+    return (longint'(rsf_flow(src, dst, cls)) << 32) | (longint'(pkt_no & 32'hFF_FFFF) << 6) | cell_no;
+  endfunction
+
+  function longint packet_key(int flow, int pkt_no);
+    return (longint'(flow) << 32) | longint'(pkt_no & 32'hFF_FFFF);
+  endfunction
+
+  function rsf_sched_cell sched_sent(int plane, rsf_hdr_t h, int pkt_no, int cell_no, int len,
+                                     longint sent);
+    rsf_sched_cell c = new;
+    c.src = h.src;
+    c.dst = h.dst;
+    c.cls = h.cls;
+    c.plane = plane;
+    c.seq = h.seq;
+    c.pkt_no = pkt_no;
+    c.cell_no = cell_no;
+    c.len = len;
+    c.stamp = h.stamp;
+    c.sent = sent;
+    if (timebase_known() && locked[c.src]) begin
+      c.stamp_time = stamp_time(h.stamp, sent);
+      c.delay = delay_at(superframe_of(c.stamp_time));
+      c.release_time = c.stamp_time + c.delay;
+    end
+    sched_cells[sched_key(c.src, c.dst, c.cls, pkt_no, cell_no)] = c;
+    sched_list.push_back(c);
+    return c;
+  endfunction
+
+  function void list_due(rsf_sched_cell c);
+    longint key = (longint'(c.dst) << 56) | c.due;
+    if (c.due < 0) return;
+    if (!due_at.exists(key)) due_at[key] = new;
+    due_at[key].cells.push_back(c);
+  endfunction
+
+  function void unlist_due(rsf_sched_cell c);
+    longint key = (longint'(c.dst) << 56) | c.due;
+    if (c.due < 0 || !due_at.exists(key)) return;
+    foreach (due_at[key].cells[i])
+    if (due_at[key].cells[i] == c) begin
+      due_at[key].cells.delete(i);
+      break;
+    end
+  endfunction
+
+  function rsf_sched_due take_due(int ep, longint now);
+    longint key = (longint'(ep) << 56) | now;
+    rsf_sched_due list;
+    if (!due_at.exists(key)) return null;
+    list = due_at[key];
+    due_at.delete(key);
+    return list;
+  endfunction
+
+  // Packet bookkeeping for a dropped or doubtful cell
+  function void mark_packet(rsf_sched_cell c, bit sure);
+    rsf_packet p = find_pending(c.src, c.dst, c.cls, c.pkt_no);
+    if (p == null) return;
+    if (sure) begin
+      p.must_lose   = 1;
+      p.loss_reason = $sformatf("scheduled cell %0d dropped (reason %0d)", c.cell_no, c.reason);
+    end else begin
+      p.may_lose = 1;
+      if (p.loss_reason == "") p.loss_reason = "scheduled cell close to a drop rule";
+    end
+  endfunction
+
+  function void judge(rsf_sched_cell c, rsf_sched_verdict_e verdict, int reason);
+    c.verdict = verdict;
+    c.reason  = reason;
+    if (verdict == SCHED_DROP) begin
+      exp_drop[c.dst][reason]++;
+      mark_packet(c, 1);
+      break_packet(c);
+    end else if (verdict == SCHED_EITHER) begin
+      if (reason >= 0) sched_maybe[c.dst][reason]++;
+      mark_packet(c, 0);
+      packet_loose[packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)] = 1;
+    end
+  endfunction
+
+  // The rest of a packet that lost a cell is discarded at release, and the first of those cells
+  // carries the abort beat when the packet was already open on the host port
+  function void break_packet(rsf_sched_cell c);
+    longint key = packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no);
+    if (packet_broken.exists(key)) return;
+    packet_broken[key] = c.cell_no;
+    for (int n = c.cell_no + 1; n < RSF_MAX_PKT_CELLS; n++) begin
+      longint cell_key = sched_key(c.src, c.dst, c.cls, c.pkt_no, n);
+      if (!sched_cells.exists(cell_key)) continue;
+      if (sched_cells[cell_key].verdict == SCHED_RELEASE) discard(sched_cells[cell_key]);
+    end
+  endfunction
+
+  function void discard(rsf_sched_cell c);
+    longint key = packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no);
+    c.verdict = SCHED_DISCARD;
+    c.abort_here = packet_broken[key] > 0 && c.cell_no == packet_broken[key] + 1;
+    sched_discarded[c.dst]++;
+  endfunction
+
+  // Judges a scheduled cell whose last beat reached the destination pins in cycle arrived
+  function void sched_arrival(rsf_sched_cell c, longint arrived);
+    longint lead;
+    int part;
+    int held_surely = 0;
+    int held_maybe = 0;
+    rsf_sched_cell tail;
+    rsf_sched_cell kept[$];
+
+    c.arrived = arrived;
+    sched_arrived[c.dst]++;
+    if (!locked[c.dst]) begin
+      judge(c, SCHED_DROP, RSF_DROP_SCHED_UNLOCKED);
+      return;
+    end
+    if (c.stamp_time < 0) begin
+      judge(c, SCHED_EITHER, -1);
+      return;
+    end
+
+    // Release time against the rules of the arrival table, in table order
+    lead = c.release_time - time_at(arrived);
+    if (lead < SCHED_CLOSE) begin
+      judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
+      return;
+    end
+    if (lead < SCHED_CLOSE + SCHED_RX_SLACK) begin
+      judge(c, SCHED_EITHER, RSF_DROP_SCHED_LATE);
+    end else if (lead > c.delay + SCHED_FAR_MARGIN + SCHED_RX_SLACK) begin
+      judge(c, SCHED_DROP, RSF_DROP_SCHED_FAR);
+      return;
+    end else if (lead > c.delay + SCHED_FAR_MARGIN) begin
+      judge(c, SCHED_EITHER, RSF_DROP_SCHED_FAR);
+    end
+
+    // Partition space, counting cells from their arrival to the hand-over to the output
+    foreach (held[c.dst][i]) begin
+      rsf_sched_cell other = held[c.dst][i];
+      longint leaves = other.due - RSF_SCHED_LEAD;
+      if (other.due_alt - RSF_SCHED_LEAD > leaves) leaves = other.due_alt - RSF_SCHED_LEAD;
+      if (other.verdict == SCHED_DROP || leaves + SCHED_RX_SLACK < arrived) continue;
+      kept.push_back(other);
+      if ((other.verdict == SCHED_RELEASE || other.verdict == SCHED_DISCARD) &&
+          other.arrived + SCHED_RX_SLACK < arrived && leaves > arrived + SCHED_RX_SLACK)
+        held_surely++;
+      if (leaves + 2 > arrived) held_maybe++;
+    end
+    held[c.dst] = kept;
+    part = sched_part[c.dst];
+    if (c.verdict == SCHED_IN_FLIGHT) begin
+      if (held_surely >= part) begin
+        judge(c, SCHED_DROP, RSF_DROP_SCHED_PART_FULL);
+        return;
+      end
+      if (held_maybe >= part) judge(c, SCHED_EITHER, RSF_DROP_SCHED_PART_FULL);
+    end
+
+    // Release order per plane
+    tail = plane_tail[c.dst][c.plane];
+    if (c.verdict == SCHED_IN_FLIGHT && tail != null && c.release_time <= tail.release_time) begin
+      if (tail.verdict == SCHED_RELEASE || tail.verdict == SCHED_DISCARD) begin
+        judge(c, SCHED_DROP, RSF_DROP_SCHED_ORDER);
+        return;
+      end
+      judge(c, SCHED_EITHER, RSF_DROP_SCHED_ORDER);
+    end
+
+    if (c.verdict == SCHED_IN_FLIGHT) c.verdict = SCHED_RELEASE;
+    c.due = edge_at(c.release_time, arrived);
+    if (c.due < 0) begin
+      judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
+      return;
+    end
+    plane_tail[c.dst][c.plane] = c;
+    held[c.dst].push_back(c);
+    if (c.verdict == SCHED_RELEASE &&
+        packet_broken.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)))
+      discard(c);
+    if (c.verdict == SCHED_RELEASE &&
+        packet_loose.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)))
+      judge(c, SCHED_EITHER, -1);
+    list_due(c);
+  endfunction
+
+  // The host held m_axis_tready low in the cycle before a due cell
+  function void sched_held_off(rsf_sched_cell c);
+    c.held_off = 1;
+    if (c.verdict == SCHED_RELEASE) judge(c, SCHED_DROP, RSF_DROP_RSM_SCHED_BP);
+    else if (c.verdict == SCHED_EITHER) sched_maybe[c.dst][RSF_DROP_RSM_SCHED_BP]++;
   endfunction
 endclass

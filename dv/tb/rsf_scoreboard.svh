@@ -13,6 +13,18 @@ class rsf_scoreboard;
   // Data cells of one flow are printed at both ends of the planes with +trace_flow=<index>
   int trace_flow = -1;
 
+  // Scheduled cells on the host ports
+  bit egress_hold[RSF_NUM_EP];
+  bit egress_ready_before[RSF_NUM_EP];
+  int egress_beats[RSF_NUM_EP][RSF_NUM_EP*RSF_NUM_CLASSES];
+  int shown_seq[TB_NUM_FLOWS];
+  bit shown_seq_valid[TB_NUM_FLOWS];
+  int sched_checked;
+  longint sched_worst_dev;
+  int stamp_errors;
+  int aborted_packets;
+  longint abort_edges[$];
+
   function new(rsf_ref_model predictor, rsf_tb_config settings);
     model = predictor;
     cfg   = settings;
@@ -36,9 +48,14 @@ class rsf_scoreboard;
   function void delivered(int ep, int tid, int tdest, bit [2:0] tuser, byte unsigned bytes[],
                           longint now);
     int src, dst, cls, pkt_no, flow;
-    string err = rsf_check_packet(bytes, src, dst, cls, pkt_no);
+    string err;
     bit found = 0;
 
+    if (tuser[2]) begin
+      delivered_abort(ep, tid, tdest, bytes, now);
+      return;
+    end
+    err = rsf_check_packet(bytes, src, dst, cls, pkt_no);
     if (err != "") begin
       error($sformatf("ep%0d: corrupt packet on stream tid %0d tdest %0d: %s", ep, tid, tdest, err
             ));
@@ -109,16 +126,73 @@ class rsf_scoreboard;
     delivered_packets[ep]++;
   endfunction
 
+  // A scheduled packet closed early with an abort beat; what came before it must be whole cells
+  // of one packet that the model expected to lose a cell
+  function void delivered_abort(int ep, int tid, int tdest, byte unsigned bytes[], longint now);
+    int src, dst, cls, pkt_no, len, cell_no, flow;
+    bit [RSF_CELL_BITS-1:0] head = '0;
+    rsf_packet p = null;
+
+    if (bytes.size() == 0 || bytes.size() % RSF_CELL_BYTES != 0) begin
+      error($sformatf("ep%0d: aborted packet of %0d bytes on stream tid %0d tdest %0d", ep,
+                      bytes.size(), tid, tdest));
+      return;
+    end
+    for (int k = 0; k < rsf_packet::TAG_BYTES; k++) head[8*k+:8] = bytes[k];
+    if (!rsf_parse_tag(head, src, dst, cls, pkt_no, len, cell_no) || src != tid || cls != tdest ||
+        dst != ep || cell_no != 0) begin
+      error($sformatf("ep%0d: aborted packet on stream tid %0d tdest %0d starts with a foreign cell",
+                      ep, tid, tdest));
+      return;
+    end
+    for (int n = 1; n * RSF_CELL_BYTES < bytes.size(); n++) begin
+      int s2, d2, c2, p2, l2, n2;
+      bit [RSF_CELL_BITS-1:0] chunk = '0;
+      for (int k = 0; k < rsf_packet::TAG_BYTES; k++) chunk[8*k+:8] = bytes[n*RSF_CELL_BYTES+k];
+      if (!rsf_parse_tag(chunk, s2, d2, c2, p2, l2, n2) || p2 != pkt_no || n2 != n || s2 != src ||
+          c2 != cls)
+        error($sformatf("ep%0d: cell %0d of aborted packet %0d of flow %0d>%0d c%0d is foreign",
+                        ep, n, pkt_no, src, dst, cls));
+    end
+
+    flow = rsf_flow(src, dst, cls);
+    while (model.pending[flow].size() > 0) begin
+      rsf_packet head_packet = model.pending[flow].pop_front();
+      if (head_packet.pkt_no == pkt_no) begin
+        p = head_packet;
+        break;
+      end
+      lost_count++;
+      if (!head_packet.may_lose && !head_packet.must_lose)
+        error($sformatf("ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault", ep,
+                        head_packet.pkt_no, src, dst, cls));
+    end
+    if (p == null) begin
+      error($sformatf("ep%0d: aborted packet %0d of flow %0d>%0d c%0d is a duplicate or out of order",
+                      ep, pkt_no, src, dst, cls));
+      return;
+    end
+    if (!p.must_lose && !p.may_lose)
+      error($sformatf("ep%0d: packet %0d of flow %0d>%0d c%0d aborted with no cell dropped", ep,
+                      pkt_no, src, dst, cls));
+    p.deliver_time = now;
+    aborted_packets++;
+    lost_count++;
+    $display("ep%0d: packet %0d of flow %0d>%0d c%0d aborted at cycle %0d after %0d bytes", ep,
+             pkt_no, src, dst, cls, now, bytes.size());
+  endfunction
+
   // Cell complete at a plane input; returns 0 pass, 1 drop, 2 corrupt
   function int link_in(int plane, int ep, rsf_cell item, longint now);
-    if (!link_check(plane, ep, item)) return 1;
+    check_stamp(ep, rsf_decode_hdr(item.hdr), now - (RSF_CELL_BEATS - 1));
+    if (!link_check(plane, ep, item, now)) return 1;
     trace("in", plane, item, now);
     return model.match_fault(plane, ep, rsf_decode_hdr(item.hdr), item.payload, now);
   endfunction
 
   // Checks a cell the endpoint sent, also into a dead plane, because it has used its sequence
   // number either way. Returns 0 when the header cannot be trusted.
-  function bit link_check(int plane, int ep, rsf_cell item);
+  function bit link_check(int plane, int ep, rsf_cell item, longint now = -1);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
 
     if (!rsf_hdr_crc_ok(item.hdr)) begin
@@ -162,8 +236,9 @@ class rsf_scoreboard;
       RSF_KIND_CREDIT: begin
         model.data_cells[plane]++;
         item.pkt_no = check_data_cell(plane, ep, h, item.payload);
+        if (item.pkt_no >= 0) check_packet_kind(h, item.pkt_no);
       end
-      default: error($sformatf("plane %0d: unexpected scheduled cell from ep%0d", plane, ep));
+      default: sched_cell_in(plane, ep, h, item.payload, now);
     endcase
     return 1;
   endfunction
@@ -253,11 +328,112 @@ class rsf_scoreboard;
     return pkt_no;
   endfunction
 
+  // Every cell of a packet has the kind of its first cell
+  function void check_packet_kind(rsf_hdr_t h, int pkt_no);
+    longint key = model.packet_key(rsf_flow(h.src, h.dst, h.cls), pkt_no);
+    if (!model.packet_kind.exists(key)) model.packet_kind[key] = h.kind;
+    else if (model.packet_kind[key] != h.kind)
+      error($sformatf("packet %0d of flow %0d>%0d c%0d mixes cell kinds %0d and %0d", pkt_no, h.src,
+                      h.dst, h.cls, model.packet_kind[key], h.kind));
+  endfunction
+
+  // Stamps of locked endpoints follow the timebase of the model, which the first stamp after the
+  // lock anchors. One cycle either side of a step is allowed for the realignment itself.
+  function void check_stamp(int ep, rsf_hdr_t h, longint sent);
+    longint expected;
+    bit near_step = 0;
+    if (!model.sched_on || !model.locked[ep] || model.lock_pulse < 0) return;
+    if (!model.timebase_known()) begin
+      longint latency;
+      if (sent < model.lock_pulse + 16) return;
+      latency = model.learn_timebase(h.stamp, sent);
+      $display("timebase reads TB_LOAD %0d cycles after the locking pulse at the pins (cycle %0d)",
+               latency, model.lock_pulse);
+      if (latency < 1 || latency > 8)
+        error($sformatf("ep%0d: stamp %06x in cycle %0d puts the load %0d cycles after the pulse",
+                        ep, h.stamp, sent, latency));
+      return;
+    end
+    if (sent < model.step_edge[0]) return;
+    for (int i = 1; i < model.step_edge.size(); i++)
+    if (sent >= model.step_edge[i] - 1 && sent <= model.step_edge[i] + 1) near_step = 1;
+    expected = model.time_at(sent) & 64'hFF_FFFF;
+    if (h.stamp != expected && !near_step) begin
+      stamp_errors++;
+      if (stamp_errors <= 5)
+        error($sformatf("ep%0d: kind %0d cell sent in cycle %0d has stamp %06x, timebase %06x", ep,
+                        h.kind, sent, h.stamp, expected));
+    end
+  endfunction
+
+  // A scheduled cell at a plane input, sent in cycle now - 17
+  function void sched_cell_in(int plane, int ep, rsf_hdr_t h, bit [RSF_CELL_BITS-1:0] payload,
+                              longint now);
+    int src, dst, cls, pkt_no, len, cell_no, cells, flow;
+    rsf_packet p;
+    if (h.kind != RSF_KIND_SCHED) begin
+      error($sformatf("plane %0d: ep%0d sent a cell of unknown kind %0d", plane, ep, h.kind));
+      return;
+    end
+    if (!model.sched_on) begin
+      error($sformatf("plane %0d: unexpected scheduled cell from ep%0d", plane, ep));
+      return;
+    end
+    if (h.src != ep)
+      error($sformatf("plane %0d: scheduled cell from ep%0d claims source %0d", plane, ep, h.src));
+    if (!model.locked[ep])
+      error($sformatf("plane %0d: ep%0d sent a scheduled cell while not locked", plane, ep));
+    if (!rsf_parse_tag(payload, src, dst, cls, pkt_no, len, cell_no)) begin
+      error($sformatf("plane %0d: scheduled cell %0d>%0d c%0d seq %0d carries no signature", plane,
+                      h.src, h.dst, h.cls, h.seq));
+      return;
+    end
+    cells = (len + RSF_CELL_BYTES - 1) / RSF_CELL_BYTES;
+    if (src != h.src || dst != h.dst || cls != h.cls)
+      error($sformatf("plane %0d: scheduled cell of flow %0d>%0d c%0d sent as %0d>%0d c%0d", plane,
+                      src, dst, cls, h.src, h.dst, h.cls));
+    if (h.sop != (cell_no == 0) || h.eop != (cell_no == cells - 1) ||
+        (h.eop && h.size != (len % RSF_CELL_BYTES)) || (h.sop && !h.eop && h.size != cells))
+      error($sformatf("plane %0d: scheduled cell %0d of %0d (%0d bytes) has SOP %0d EOP %0d size %0d",
+                      plane, cell_no, cells, len, h.sop, h.eop, h.size));
+
+    // Own sequence per flow, from 0 after reset
+    flow = rsf_flow(h.src, h.dst, h.cls);
+    if (h.seq != (model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0))
+      error($sformatf("plane %0d: scheduled flow %0d>%0d c%0d sent seq %0d, expected %0d", plane,
+                      h.src, h.dst, h.cls, h.seq,
+                      model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0));
+    model.sched_seq_next[flow]  = (h.seq + 1) % TB_SEQ_MOD;
+    model.sched_seq_valid[flow] = 1;
+    check_packet_kind(h, pkt_no);
+
+    if (now < 0) begin
+      model.sched_lost++;
+      p = model.find_pending(h.src, h.dst, h.cls, pkt_no);
+      if (p != null) begin
+        p.must_lose   = 1;
+        p.loss_reason = "scheduled cell sent into a dead plane";
+      end
+      return;
+    end
+    void'(model.sched_sent(plane, h, pkt_no, cell_no, len, now - (RSF_CELL_BEATS - 1)));
+  endfunction
+
   // Cell starts on a plane output toward ep
   function void link_out(int plane, int ep, rsf_cell item, longint now);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
     trace("out", plane, item, now);
     if (endpoint_in_reset[ep]) return;
+    if (h.kind == RSF_KIND_SCHED && !item.corrupted) begin
+      int src, dst, cls, pkt_no, len, cell_no;
+      longint key;
+      if (rsf_parse_tag(item.payload, src, dst, cls, pkt_no, len, cell_no)) begin
+        key = model.sched_key(h.src, h.dst, h.cls, pkt_no, cell_no);
+        if (model.sched_cells.exists(key))
+          model.sched_arrival(model.sched_cells[key], now + RSF_CELL_BEATS);
+      end
+      return;
+    end
     if (item.corrupted) begin
       model.exp_drop[ep][RSF_DROP_RX_HDR_CRC]++;
       if (h.kind == RSF_KIND_CREDIT && item.pkt_no >= 0)
@@ -273,6 +449,152 @@ class rsf_scoreboard;
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
     if (h.kind == RSF_KIND_CREDIT && item.pkt_no >= 0)
       model.cell_lost(h.src, h.dst, h.cls, item.pkt_no, $sformatf("%s on plane %0d", why, plane));
+  endfunction
+
+  // Host egress port of ep in one cycle, sampled at the clock edge now
+  function void sched_egress(int ep, longint now, bit tvalid, bit tready, bit [RSF_AXIS_W-1:0] tdata,
+                             bit [RSF_AXIS_KEEP_W-1:0] tkeep, bit tlast, int tid, int tdest,
+                             bit [2:0] tuser);
+    rsf_sched_due list = model.take_due(ep, now);
+    int stream = tid * RSF_NUM_CLASSES + tdest;
+    bit fresh = tvalid && !egress_hold[ep];
+
+    // A due cell is dropped when the host held tready low in the cycle before
+    if (list != null && !egress_ready_before[ep])
+      foreach (list.cells[i])
+      if (list.cells[i].verdict == SCHED_RELEASE || list.cells[i].verdict == SCHED_EITHER)
+        model.sched_held_off(list.cells[i]);
+
+    if (fresh) begin
+      if (tuser[2]) sched_abort_beat(ep, now, tid, tdest, list);
+      else if (egress_beats[ep][stream] % RSF_AXIS_BEATS_PER_CELL == 0)
+        sched_first_beat(ep, now, tdata, tid, tdest);
+    end
+    if (tvalid && tready) egress_beats[ep][stream] = tlast ? 0 : egress_beats[ep][stream] + 1;
+    egress_hold[ep] = tvalid && !tready;
+    egress_ready_before[ep] = tready;
+
+    if (list == null) return;
+    foreach (list.cells[i]) begin
+      rsf_sched_cell c = list.cells[i];
+      if (c.verdict == SCHED_RELEASE && !c.held_off && c.shown < 0)
+        error($sformatf(
+              "ep%0d: scheduled cell %0d of packet %0d of flow %0d>%0d c%0d (stamp %06x, D %0d) not presented in cycle %0d",
+              ep, c.cell_no, c.pkt_no, c.src, c.dst, c.cls, c.stamp, c.delay, now));
+      if (c.verdict == SCHED_DISCARD && c.abort_here && !c.abort_seen && !c.held_off)
+        error($sformatf("ep%0d: no abort beat for packet %0d of flow %0d>%0d c%0d in cycle %0d", ep,
+                        c.pkt_no, c.src, c.dst, c.cls, now));
+    end
+  endfunction
+
+  function void sched_first_beat(int ep, longint now, bit [RSF_AXIS_W-1:0] tdata, int tid,
+                                 int tdest);
+    int src, dst, cls, pkt_no, len, cell_no, flow;
+    longint key;
+    longint deviation;
+    rsf_sched_cell c;
+    bit [RSF_CELL_BITS-1:0] head = '0;
+
+    head[RSF_AXIS_W-1:0] = tdata;
+    if (!rsf_parse_tag(head, src, dst, cls, pkt_no, len, cell_no)) return;
+    key = model.sched_key(src, dst, cls, pkt_no, cell_no);
+    if (!model.sched_cells.exists(key)) return;
+    c = model.sched_cells[key];
+    if (c.shown >= 0) begin
+      error($sformatf("ep%0d: scheduled cell %0d of packet %0d of flow %0d>%0d c%0d shown twice", ep,
+                      cell_no, pkt_no, src, dst, cls));
+      return;
+    end
+    c.shown = now;
+    model.sched_shown[ep]++;
+    if (ep != c.dst || tid != c.src || tdest != c.cls)
+      error($sformatf("ep%0d: scheduled cell of flow %0d>%0d c%0d shown on tid %0d tdest %0d", ep,
+                      c.src, c.dst, c.cls, tid, tdest));
+    if (c.verdict == SCHED_DROP || c.verdict == SCHED_DISCARD || c.held_off || c.due < 0) begin
+      error($sformatf(
+            "ep%0d: scheduled cell %0d of packet %0d of flow %0d>%0d c%0d shown in cycle %0d although dropped (reason %0d)",
+            ep, cell_no, pkt_no, src, dst, cls, now, c.reason));
+      return;
+    end
+
+    deviation = (c.due_alt >= 0 && now == c.due_alt) ? 0 : now - c.due;
+    if ((deviation < 0 ? -deviation : deviation) > sched_worst_dev)
+      sched_worst_dev = deviation < 0 ? -deviation : deviation;
+    sched_checked++;
+    if (deviation != 0)
+      error($sformatf(
+            "ep%0d: scheduled cell %0d of packet %0d of flow %0d>%0d c%0d (stamp %06x, D %0d) shown in cycle %0d, due in %0d",
+            ep, cell_no, pkt_no, src, dst, cls, c.stamp, c.delay, now, c.due));
+
+    // Cells of one stream leave in sequence order
+    flow = rsf_flow(src, dst, cls);
+    if (shown_seq_valid[flow] && (rsf_seq_diff(c.seq, shown_seq[flow]) == 0 ||
+                                  rsf_seq_diff(c.seq, shown_seq[flow]) >= RSF_SEQ_HALF))
+      error($sformatf("ep%0d: scheduled seq %0d of flow %0d>%0d c%0d shown after seq %0d", ep, c.seq,
+                      src, dst, cls, shown_seq[flow]));
+    shown_seq[flow] = c.seq;
+    shown_seq_valid[flow] = 1;
+  endfunction
+
+  function void sched_abort_beat(int ep, longint now, int tid, int tdest, rsf_sched_due list);
+    bit expected = 0;
+    abort_edges.push_back(now);
+    if (list != null)
+      foreach (list.cells[i]) begin
+        rsf_sched_cell c = list.cells[i];
+        if (c.src != tid || c.cls != tdest) continue;
+        if (c.verdict == SCHED_DISCARD && c.abort_here) begin
+          c.abort_seen = 1;
+          expected = 1;
+        end
+        if (c.verdict == SCHED_EITHER) expected = 1;
+      end
+    if (!expected)
+      error($sformatf("ep%0d: abort beat on tid %0d tdest %0d in cycle %0d not expected", ep, tid,
+                      tdest, now));
+  endfunction
+
+  // End of a scheduled test: every cell accounted for, every stamp in a slot of its calendar, and
+  // the figure line
+  function void sched_report(int min_checked);
+    int unsettled = 0;
+    int off_calendar = 0;
+    int either = 0;
+    int dropped = 0;
+    foreach (model.sched_list[i]) begin
+      rsf_sched_cell c = model.sched_list[i];
+      if (c.verdict == SCHED_EITHER) either++;
+      if (c.verdict == SCHED_DROP) dropped++;
+      if (c.verdict == SCHED_IN_FLIGHT || (c.verdict == SCHED_RELEASE && !c.held_off && c.shown < 0)) begin
+        unsettled++;
+        if (unsettled <= 5)
+          error($sformatf("scheduled cell %0d of packet %0d of flow %0d>%0d c%0d sent in cycle %0d never %s",
+                          c.cell_no, c.pkt_no, c.src, c.dst, c.cls, c.sent,
+                          c.verdict == SCHED_IN_FLIGHT ? "arrived" : "left"));
+      end
+      if (c.stamp_time >= 0) begin
+        longint offset_in_sf = (c.stamp_time - model.tb_load) % RSF_SF_CYCLES;
+        longint slot = offset_in_sf / RSF_SLOT_CYCLES;
+        rsf_sched_calendar calendar = model.calendar_at(c.src, model.superframe_of(c.stamp_time));
+        bit [7:0] entry = calendar == null ? 8'h00 : calendar.entry[c.plane][slot];
+        if (offset_in_sf % RSF_SLOT_CYCLES != RSF_PLANE_OFFSET * c.plane || !entry[RSF_CAL_VALID] ||
+            entry[RSF_CAL_DST_HI:RSF_CAL_DST_LO] != c.dst ||
+            entry[RSF_CAL_CLASS_HI:RSF_CAL_CLASS_LO] != c.cls) begin
+          off_calendar++;
+          if (off_calendar <= 5)
+            error($sformatf(
+                  "ep%0d: scheduled cell to ep%0d c%0d on plane %0d at phase %0d of slot %0d of superframe %0d, calendar entry %02x",
+                  c.src, c.dst, c.cls, c.plane, offset_in_sf % RSF_SLOT_CYCLES, slot,
+                  model.superframe_of(c.stamp_time), entry));
+        end
+      end
+    end
+    $display("scheduled cells: %0d sent, %0d dropped as predicted, %0d close to a rule, %0d aborted packets",
+             model.sched_list.size(), dropped, either, aborted_packets);
+    $display("SCHED cells=%0d worst_dev=%0d", sched_checked, sched_worst_dev);
+    if (sched_checked < min_checked)
+      error($sformatf("only %0d scheduled cells reached a host port, the test needs %0d",
+                      sched_checked, min_checked));
   endfunction
 
   // Packets still pending at the end
@@ -320,6 +642,7 @@ class rsf_scoreboard;
             model.free_mask[ep][r] ? ", not predicted" : ""
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
+      if (model.sched_on && is_sched_reason(r)) continue;
       if (distance > margin || distance < -margin || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
               "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d",
@@ -330,6 +653,7 @@ class rsf_scoreboard;
               margin
               ));
     end
+    if (model.sched_on) check_sched_drops(ep, counts);
     if ((model.free_mask[ep] & group_mask) == 0 && group != model.gap_group[ep])
       error($sformatf(
             "ep%0d: reassembly gap, no-SOP and length drops total %0d, model expects %0d",
@@ -337,6 +661,41 @@ class rsf_scoreboard;
             group,
             model.gap_group[ep]
             ));
+  endfunction
+
+  function bit is_sched_reason(int r);
+    return (r >= RSF_DROP_SCHED_LATE && r <= RSF_DROP_SCHED_MISMATCH) || r == RSF_DROP_RSM_SCHED_BP;
+  endfunction
+
+  // Each scheduled reason lies between the cells the model must drop and those it may drop. Late
+  // and close are one group, since the cycle of judgement decides between them. Every cell that
+  // reached the destination and did not leave is counted once.
+  function void check_sched_drops(int ep, int counts[RSF_NUM_DROPS]);
+    int total = 0;
+    int low;
+    int high;
+    for (int r = 0; r < RSF_NUM_DROPS; r++) begin
+      if (!is_sched_reason(r)) continue;
+      total += counts[r];
+      if (r == RSF_DROP_SCHED_LATE || r == RSF_DROP_SCHED_CLOSE) continue;
+      low  = model.exp_drop[ep][r];
+      high = low + model.sched_maybe[ep][r];
+      if (counts[r] < low || counts[r] > high)
+        error($sformatf("ep%0d: drop counter %0d reads %0d, model expects %0d to %0d", ep, r,
+                        counts[r], low, high));
+    end
+    low = model.exp_drop[ep][RSF_DROP_SCHED_LATE] + model.exp_drop[ep][RSF_DROP_SCHED_CLOSE];
+    high = low + model.sched_maybe[ep][RSF_DROP_SCHED_LATE] + model.sched_maybe[ep][RSF_DROP_SCHED_CLOSE];
+    if (counts[RSF_DROP_SCHED_LATE] + counts[RSF_DROP_SCHED_CLOSE] < low ||
+        counts[RSF_DROP_SCHED_LATE] + counts[RSF_DROP_SCHED_CLOSE] > high)
+      error($sformatf("ep%0d: SCHED_LATE and SCHED_CLOSE read %0d and %0d, model expects %0d to %0d together",
+                      ep, counts[RSF_DROP_SCHED_LATE], counts[RSF_DROP_SCHED_CLOSE], low, high));
+    if (total != model.sched_arrived[ep] - model.sched_shown[ep] - model.sched_discarded[ep])
+      error($sformatf(
+            "ep%0d: scheduled drop counters add up to %0d, but %0d cells arrived, %0d left and %0d were discarded with their packet",
+            ep, total, model.sched_arrived[ep], model.sched_shown[ep], model.sched_discarded[ep]));
+    $display("ep%0d: scheduled cells %0d arrived, %0d left, %0d counted as dropped", ep,
+             model.sched_arrived[ep], model.sched_shown[ep], total);
   endfunction
 
   // Credit conservation at quiescence, from the last accepted requests and grants:

@@ -2,6 +2,7 @@
 
 module tb_top;
   rsf_tb_harness h ();
+  tb_sched_env env ();
 
   // tests
   tb_top_dead_peer u_top_dead_peer ();
@@ -15,6 +16,16 @@ module tb_top;
   tb_top_random u_top_random ();
   tb_top_regs u_top_regs ();
   tb_top_review1 u_top_review1 ();
+  tb_top_sched_backpressure u_top_sched_backpressure ();
+  tb_top_sched_dchange u_top_sched_dchange ();
+  tb_top_sched_exact_256 u_top_sched_exact_256 ();
+  tb_top_sched_exact_4096 u_top_sched_exact_4096 ();
+  tb_top_sched_interleave u_top_sched_interleave ();
+  tb_top_sched_mode u_top_sched_mode ();
+  tb_top_sched_overload u_top_sched_overload ();
+  tb_top_sched_pulse u_top_sched_pulse ();
+  tb_top_sched_swap u_top_sched_swap ();
+  tb_top_sched_unlocked u_top_sched_unlocked ();
   tb_top_seq_wrap u_top_seq_wrap ();
   tb_top_smoke u_top_smoke ();
   tb_top_throughput u_top_throughput ();
@@ -36,6 +47,16 @@ module tb_top;
     known |= (chosen == "top_random");
     known |= (chosen == "top_regs");
     known |= (chosen == "top_review1");
+    known |= (chosen == "top_sched_backpressure");
+    known |= (chosen == "top_sched_dchange");
+    known |= (chosen == "top_sched_exact_256");
+    known |= (chosen == "top_sched_exact_4096");
+    known |= (chosen == "top_sched_interleave");
+    known |= (chosen == "top_sched_mode");
+    known |= (chosen == "top_sched_overload");
+    known |= (chosen == "top_sched_pulse");
+    known |= (chosen == "top_sched_swap");
+    known |= (chosen == "top_sched_unlocked");
     known |= (chosen == "top_seq_wrap");
     known |= (chosen == "top_smoke");
     known |= (chosen == "top_throughput");

@@ -12,6 +12,17 @@ dv/top/top_plane_kill/tb_top_plane_kill.sv
 dv/top/top_random/tb_top_random.sv
 dv/top/top_regs/tb_top_regs.sv
 dv/top/top_review1/tb_top_review1.sv
+dv/top/top_sched_common/tb_sched_env.sv
+dv/top/top_sched_backpressure/tb_top_sched_backpressure.sv
+dv/top/top_sched_dchange/tb_top_sched_dchange.sv
+dv/top/top_sched_exact_256/tb_top_sched_exact_256.sv
+dv/top/top_sched_exact_4096/tb_top_sched_exact_4096.sv
+dv/top/top_sched_interleave/tb_top_sched_interleave.sv
+dv/top/top_sched_mode/tb_top_sched_mode.sv
+dv/top/top_sched_overload/tb_top_sched_overload.sv
+dv/top/top_sched_pulse/tb_top_sched_pulse.sv
+dv/top/top_sched_swap/tb_top_sched_swap.sv
+dv/top/top_sched_unlocked/tb_top_sched_unlocked.sv
 dv/top/top_seq_wrap/tb_top_seq_wrap.sv
 dv/top/top_smoke/tb_top_smoke.sv
 dv/top/top_throughput/tb_top_throughput.sv
