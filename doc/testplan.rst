@@ -283,9 +283,33 @@ Planes
 Timing grid and scheduled traffic
 =================================
 
-The scheduled class (calendar slots in ``rsf_spr``, release at stamp + D in
-``rsf_rob`` and ``rsf_rsm``) is still to be built, so most rows here are
-planned. The timing grid itself is covered through the registers.
+The scheduled tests set up the timebase, the class modes, D and the calendar
+over APB, and lock every endpoint on one load value. The scoreboard takes the
+stamp of each scheduled cell as it enters its plane and works out the release
+cycle from stamp + D, with the D of the stamp's superframe. At the destination
+it judges the cell against the arrival rules of the interface specification,
+in table order, from the cycle its last beat reaches the receive pins. Because
+the destination judges a cell a few cycles later, a cell that comes within 40
+cycles of a rule may go either way, and the drop counters are then checked
+against a range. A released cell must present its first beat on ``m_axis`` in
+exactly the predicted cycle, and the cells of one stream must leave in
+sequence order. ``m_axis_tready`` low in the cycle before the release cycle
+drops the cell (``RSM_SCHED_BP``). At the end, every scheduled cell that
+reached its destination and did not leave must be counted once in the drop
+counters, and every cell must sit in a slot of the calendar in force in its
+superframe, at phase 4p of the slot. Stamps of all cells, credit, control and
+keepalive cells included, must follow the timebase. Each test prints a line
+such as ``SCHED cells=3120 worst_dev=0`` with the number of cells checked on a
+host port and the largest deviation seen.
+
+The plane model queues cells in arrival order and gives scheduled cells no
+priority. At D = 256 the best-effort load therefore runs between partner
+endpoints (0 and 1, 2 and 3), so that no plane output toward an endpoint is
+oversubscribed. Plane p adds 16p cycles, so the planes are 48 cycles apart.
+
+These tests are written from the specification while the scheduled class is
+being built, and they are listed in ``dv/known_failures.list`` until it is
+integrated.
 
 .. list-table::
    :header-rows: 1
@@ -298,39 +322,59 @@ planned. The timing grid itself is covered through the registers.
        no fault. A pulse 100 cycles late realigns, keeps the lock and raises
        the off-grid interrupt.
      - ``top_regs``
-   * - With a scheduled cell counting down, the pulse is captured one cycle
-       early and one cycle late. Nothing realigns and there is no interrupt,
-       drop or fault.
-     - planned: ``cal_pulse_jitter``
-   * - A pulse five cycles off realigns the grid. Countdowns are reloaded,
-       stepped-over cells are dropped as late, and no release compare fault
-       is raised.
-     - planned: ``cal_pulse_step``
-   * - A missing pulse is reported, the counters run on, and the lock stays.
-     - planned: ``cal_pulse_missing``
-   * - Every scheduled cell leaves at stamp + D to the cycle, at D = 256 and
-       D = 4,096 at the admissible load, under full best-effort load and with
-       48 cycles of plane skew.
-     - planned: ``sched_exact_release``
-   * - Above the admissible load, partition drops are counted and nothing is
-       released late.
-     - planned: ``sched_over_partition``
+   * - With scheduled cells in flight, a pulse one cycle late stays on the
+       grid with no interrupt. A pulse 100 cycles early steps the timebase to
+       the value of the boundary, raises ``PULSE_OFFGRID`` and keeps the lock,
+       and the cells due inside the step are dropped as late. A pulse 100
+       cycles late steps back, and every cell still leaves at its stamp + D on
+       the new timebase. A missing pulse raises ``PULSE_MISSING``, the counters
+       run on and the next pulse is on the grid. There is no fault and no
+       ``SCHED_MISMATCH``.
+     - ``top_sched_pulse``
+   * - Every scheduled cell leaves at stamp + D to the cycle with no drop, at
+       D = 256 between partner endpoints and at D = 4,096 with a 384-cell
+       partition and uniform traffic, both under full best-effort load. The
+       D = 4,096 calendar gives a destination at most 303 cells in any 4,096
+       cycles. The 24-bit stamp wraps during the D = 256 run.
+     - ``top_sched_exact_256``, ``top_sched_exact_4096``
+   * - D goes from 256 to 2,048 and then to 512 at boundaries on every
+       endpoint. Each cell uses the D of its stamp's superframe. After the
+       decrease, cells of the new D whose release is not after the tail of
+       their plane's queue are dropped as ``SCHED_ORDER``, as the model
+       predicts, and none is released late.
+     - ``top_sched_dchange``
+   * - Above the admissible load (32-cell partition, about 0.19 cells per
+       cycle into one endpoint at D = 1,024), partition drops are counted and
+       nothing is released late.
+     - ``top_sched_overload``
    * - ``m_axis_tready`` low in the cycle before a due cell drops exactly that
-       cell, counted and aborted, and later cells keep their cycles.
-     - planned: ``sched_host_backpressure``
-   * - Mixed scheduled and best-effort traffic from one source passes the
-       per-(``tid``, ``tdest``) stream checks of ``rsf_axis_sva``.
-     - planned: ``sched_tid_streams``
-   * - Class 1 changes from GC to scheduled with 300 credit cells waiting at
-       the destination, and back again. No packet of a (source, class) stream
-       is interleaved or overtaken.
-     - planned: ``sched_mode_change``
-   * - A calendar swap while a scheduled cell is in flight. The cell leaves on
-       time and the new calendar starts at the boundary.
-     - planned: ``sched_calendar_swap``
+       cell, counted as ``RSM_SCHED_BP``, and later cells keep their cycles.
+       When the dropped cell is the middle cell of a 3-cell packet, the cycle
+       of the last cell carries a null beat with ``tlast`` and abort.
+     - ``top_sched_backpressure``
+   * - Long best-effort packets and scheduled packets from one source to one
+       destination. Scheduled beats cut into the open best-effort packet of
+       the same ``tid`` at least 20 times, and the per-(``tid``, ``tdest``)
+       stream checks of ``rsf_axis_sva`` hold.
+     - ``top_sched_interleave``
+   * - Class 1 changes from GC to scheduled while the destination hosts take
+       one beat in four, so credit cells of the class wait at the
+       destination, and later back to GC. Every packet is sent in one kind of cell, the class runs
+       in both modes, and no packet of a stream is lost, interleaved or
+       overtaken.
+     - ``top_sched_mode``
+   * - A calendar swap while scheduled cells are in flight. Cells stamped
+       before the boundary leave on time after it, and the new calendar is in
+       force from the boundary.
+     - ``top_sched_swap``
+   * - Endpoint 3 is not locked. Its scheduled packets are dropped at
+       ``tlast`` (``ING_SCHED_UNLOCKED``) without holding ``s_axis_tready``,
+       scheduled cells sent to it are dropped on arrival
+       (``SCHED_UNLOCKED``), and its best-effort traffic is delivered.
+     - ``top_sched_unlocked``
    * - The plane carrying a scheduled flow dies under mixed load. Credit
        traffic keeps its throughput, scheduled drops are counted and
-       ``s_axis_tready`` is never held. The same while unlocked.
+       ``s_axis_tready`` is never held.
      - planned: ``sched_plane_down``
 
 Registers and reset
@@ -401,7 +445,9 @@ cycle. A failed property fails the test.
    * - ``rsf_apb_sva``, ``rsf_axis_sva``
      - Port handshakes, nothing moves in reset, bounded APB wait states,
        ``tkeep`` and ``tuser`` rules, and open packets per (``tid``,
-       ``tdest``) stream.
+       ``tdest``) stream. An abort is a null beat that closes an open packet
+       of its own stream. Beats that cut into an open packet of another
+       stream with the same ``tid`` are counted.
    * - ``rsf_ing_sva``
      - Pop handshake, one user per RAM port, and every cell free, spare or
        queued.

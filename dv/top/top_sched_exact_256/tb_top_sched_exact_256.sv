@@ -11,6 +11,8 @@ module tb_top_sched_exact_256;
   // oversubscribed and a scheduled cell never queues behind credit cells in the plane model
   initial if (tb_top.h.selected("top_sched_exact_256")) begin
     longint stop;
+    longint wrap;
+    int across;
 
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 400_000;
@@ -33,6 +35,16 @@ module tb_top_sched_exact_256;
     wait fork;
 
     tb_top.env.drain();
+
+    // The load value puts a wrap of the 24-bit stamp inside the traffic
+    wrap = ((tb_top.env.load_value >> RSF_TS_W) + 1) << RSF_TS_W;
+    across = 0;
+    foreach (tb_top.h.model.sched_list[i])
+    if (tb_top.h.model.sched_list[i].shown >= 0 && tb_top.h.model.sched_list[i].stamp_time < wrap &&
+        tb_top.h.model.sched_list[i].release_time >= wrap)
+      across++;
+    $display("cells released across the wrap of the 24-bit stamp: %0d", across);
+    if (across == 0) tb_top.h.sb.error("no cell was in flight at the wrap of the stamp");
     tb_top.env.close("top_sched_exact_256", 1, MIN_CELLS);
   end
 endmodule

@@ -17,8 +17,8 @@ module tb_top_sched_mode;
     $display("ACT_CLASS_MODE %02x from cycle %0d", value, tb_top.h.cycle);
   endtask
 
-  // The destinations' hosts take one beat in four while the modes change, so credit cells of
-  // class 1 wait in the resequencing memory when scheduled cells of the class could start
+  // The destinations' hosts take one beat in four until the change to scheduled, so credit cells
+  // of class 1 wait in the resequencing memory when scheduled cells of the class could start
   initial if (tb_top.h.selected("top_sched_mode")) begin
     longint stop;
 
@@ -49,11 +49,10 @@ module tb_top_sched_mode;
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.mon[e].ready_pct = 100;
     tb_top.h.wait_cycles(RSF_SF_CYCLES);
 
-    // And back to credit
-    for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.mon[e].ready_pct = 25;
+    // And back to credit, with the hosts at full rate because a scheduled cell held off by the
+    // host would leave its packet open
     tb_top.env.commit_modes(CREDIT_MODES);
     wait_modes(CREDIT_MODES);
-    for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.mon[e].ready_pct = 100;
     wait fork;
     tb_top.env.drain();
 
