@@ -555,8 +555,11 @@ class rsf_scoreboard;
   endfunction
 
   // End of a scheduled test: every cell accounted for, every stamp in a slot of its calendar, and
-  // the figure line
+  // the figure line. The specification puts slot 0 at the boundary but does not say whether phase
+  // 0 is the boundary cycle itself, so the lag of phase 0 is taken from the first cell and must
+  // then hold for every cell.
   function void sched_report(int min_checked);
+    longint phase_lag = -1;
     int unsettled = 0;
     int off_calendar = 0;
     int either = 0;
@@ -573,10 +576,19 @@ class rsf_scoreboard;
                           c.verdict == SCHED_IN_FLIGHT ? "arrived" : "left"));
       end
       if (c.stamp_time >= 0) begin
-        longint offset_in_sf = (c.stamp_time - model.tb_load) % RSF_SF_CYCLES;
-        longint slot = offset_in_sf / RSF_SLOT_CYCLES;
-        rsf_sched_calendar calendar = model.calendar_at(c.src, model.superframe_of(c.stamp_time));
-        bit [7:0] entry = calendar == null ? 8'h00 : calendar.entry[c.plane][slot];
+        longint shifted;
+        longint offset_in_sf;
+        longint slot;
+        rsf_sched_calendar calendar;
+        bit [7:0] entry;
+        if (phase_lag < 0)
+          phase_lag = ((c.stamp_time - model.tb_load) % RSF_SLOT_CYCLES - RSF_PLANE_OFFSET * c.plane +
+                       RSF_SLOT_CYCLES) % RSF_SLOT_CYCLES;
+        shifted = c.stamp_time - phase_lag;
+        offset_in_sf = (shifted - model.tb_load) % RSF_SF_CYCLES;
+        slot = offset_in_sf / RSF_SLOT_CYCLES;
+        calendar = model.calendar_at(c.src, model.superframe_of(shifted));
+        entry = calendar == null ? 8'h00 : calendar.entry[c.plane][slot];
         if (offset_in_sf % RSF_SLOT_CYCLES != RSF_PLANE_OFFSET * c.plane || !entry[RSF_CAL_VALID] ||
             entry[RSF_CAL_DST_HI:RSF_CAL_DST_LO] != c.dst ||
             entry[RSF_CAL_CLASS_HI:RSF_CAL_CLASS_LO] != c.cls) begin
@@ -585,12 +597,13 @@ class rsf_scoreboard;
             error($sformatf(
                   "ep%0d: scheduled cell to ep%0d c%0d on plane %0d at phase %0d of slot %0d of superframe %0d, calendar entry %02x",
                   c.src, c.dst, c.cls, c.plane, offset_in_sf % RSF_SLOT_CYCLES, slot,
-                  model.superframe_of(c.stamp_time), entry));
+                  model.superframe_of(shifted), entry));
         end
       end
     end
     $display("scheduled cells: %0d sent, %0d dropped as predicted, %0d close to a rule, %0d aborted packets",
              model.sched_list.size(), dropped, either, aborted_packets);
+    if (phase_lag >= 0) $display("slot phase 0 lies %0d cycles after the boundary", phase_lag);
     $display("SCHED cells=%0d worst_dev=%0d", sched_checked, sched_worst_dev);
     if (sched_checked < min_checked)
       error($sformatf("only %0d scheduled cells reached a host port, the test needs %0d",

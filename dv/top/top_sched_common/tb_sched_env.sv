@@ -23,6 +23,7 @@ module tb_sched_env;
 
   int held_beats;
   bit pulse_before;
+  bit [TB_NUM_EP-1:0] swap_pending;
 
   initial begin
     string chosen;
@@ -33,6 +34,20 @@ module tb_sched_env;
       wanted[e]  = new;
     end
   end
+
+  // The first swap is watched from a process of its own, since the bring-up waits for every fork
+  // of its caller
+  initial
+    forever begin
+      wait (swap_pending != 0);
+      fork
+        if (swap_pending[0]) wait_swap(0, 3 * RSF_SF_CYCLES);
+        if (swap_pending[1]) wait_swap(1, 3 * RSF_SF_CYCLES);
+        if (swap_pending[2]) wait_swap(2, 3 * RSF_SF_CYCLES);
+        if (swap_pending[3]) wait_swap(3, 3 * RSF_SF_CYCLES);
+      join
+      swap_pending = 0;
+    end
 
   // Port monitors, sampled at the same edges as the harness models
   always @(posedge tb_top.h.clk) begin
@@ -179,14 +194,9 @@ module tb_sched_env;
     end
     wait fork;
     tb_top.h.model.sched_armed = 1;
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      automatic int ep = e;
-      fork
-        wait_swap(ep, 3 * RSF_SF_CYCLES);
-      join_none
-    end
+    swap_pending = '1;
     tb_top.h.bring_up();
-    wait fork;
+    wait (swap_pending == 0);
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.model.set_class_mode(e, modes, tb_top.h.model.lock_pulse);
     for (int e = 0; e < TB_NUM_EP; e++) begin
       tb_top.h.read_reg(e, RSF_REG_STATUS, status);
@@ -200,21 +210,42 @@ module tb_sched_env;
              part);
   endtask
 
-  // Same D or class modes on every endpoint at the next boundary
+  task automatic write_commit(int ep, bit [15:0] addr, bit [31:0] value);
+    tb_top.h.write_reg(ep, addr, value);
+    tb_top.h.write_reg(ep, RSF_REG_COMMIT, 1);
+  endtask
+
+  // Same D or class modes on every endpoint at the next boundary. Tests call these with traffic
+  // processes running, so they wait for their own writes only.
+  task automatic write_calendars();
+    fork
+      write_calendar(0);
+      write_calendar(1);
+      write_calendar(2);
+      write_calendar(3);
+    join
+  endtask
+
+  task automatic swap_calendars();
+    for (int e = 0; e < TB_NUM_EP; e++) arm_swap(e);
+    fork
+      wait_swap(0, 2 * RSF_SF_CYCLES);
+      wait_swap(1, 2 * RSF_SF_CYCLES);
+      wait_swap(2, 2 * RSF_SF_CYCLES);
+      wait_swap(3, 2 * RSF_SF_CYCLES);
+    join
+  endtask
+
   task automatic commit_delay(int value);
     longint sf;
     wait_mid_superframe();
     sf = superframe_now() + 1;
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      automatic int ep = e;
-      fork
-        begin
-          tb_top.h.write_reg(ep, RSF_REG_DELAY, value);
-          tb_top.h.write_reg(ep, RSF_REG_COMMIT, 1);
-        end
-      join_none
-    end
-    wait fork;
+    fork
+      write_commit(0, RSF_REG_DELAY, value);
+      write_commit(1, RSF_REG_DELAY, value);
+      write_commit(2, RSF_REG_DELAY, value);
+      write_commit(3, RSF_REG_DELAY, value);
+    join
     if (superframe_now() + 1 != sf) tb_top.h.sb.error("D commit crossed a boundary");
     tb_top.h.model.set_delay(sf, value);
     $display("D %0d committed in cycle %0d for superframe %0d (cycle %0d)", value, tb_top.h.cycle,
@@ -225,16 +256,12 @@ module tb_sched_env;
     longint sf;
     wait_mid_superframe();
     sf = superframe_now() + 1;
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      automatic int ep = e;
-      fork
-        begin
-          tb_top.h.write_reg(ep, RSF_REG_CLASS_MODE, value);
-          tb_top.h.write_reg(ep, RSF_REG_COMMIT, 1);
-        end
-      join_none
-    end
-    wait fork;
+    fork
+      write_commit(0, RSF_REG_CLASS_MODE, value);
+      write_commit(1, RSF_REG_CLASS_MODE, value);
+      write_commit(2, RSF_REG_CLASS_MODE, value);
+      write_commit(3, RSF_REG_CLASS_MODE, value);
+    join
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.model.set_class_mode(e, value, boundary_edge(sf));
     modes = value;
     $display("class modes %02x committed in cycle %0d for superframe %0d (cycle %0d)", value,
@@ -294,7 +321,7 @@ module tb_sched_env;
 
   // Drain, then the shared end checks and the figure line
   task automatic drain();
-    tb_top.h.wait_quiescent(400_000, 2 * tb_top.h.cfg.refresh + delay + 1_024);
+    tb_top.h.wait_quiescent(60_000, 2 * tb_top.h.cfg.refresh + delay + 1_024);
   endtask
 
   task automatic close(string name, bit no_resync, int min_checked);

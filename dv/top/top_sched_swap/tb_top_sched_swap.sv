@@ -51,24 +51,13 @@ module tb_top_sched_swap;
       join_none
     end
     calendar_b();
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      automatic int ep = e;
-      fork
-        tb_top.env.write_calendar(ep);
-      join_none
-    end
-    wait fork;
+    tb_top.h.wait_cycles(RSF_SF_CYCLES);
+    tb_top.env.write_calendars();
     tb_top.env.wait_mid_superframe();
-    for (int e = 0; e < TB_NUM_EP; e++) tb_top.env.arm_swap(e);
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      automatic int ep = e;
-      fork
-        tb_top.env.wait_swap(ep, 2 * RSF_SF_CYCLES);
-      join_none
-    end
-    wait fork;
+    tb_top.env.swap_calendars();
 
     // Under B the endpoint across takes scheduled traffic too
+    wait fork;
     stop = tb_top.h.cycle + 2 * RSF_SF_CYCLES;
     for (int e = 0; e < TB_NUM_EP; e++) begin
       automatic int ep = e;
