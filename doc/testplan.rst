@@ -334,7 +334,7 @@ integrated.
    * - Every scheduled cell leaves at stamp + D to the cycle with no drop, at
        D = 256 between partner endpoints and at D = 4,096 with a 384-cell
        partition and uniform traffic, both under full best-effort load. The
-       D = 4,096 calendar gives a destination at most 303 cells in any 4,096
+       D = 4,096 calendar gives a destination at most 304 cells in any 4,096
        cycles. The 24-bit stamp wraps during the D = 256 run.
      - ``top_sched_exact_256``, ``top_sched_exact_4096``
    * - D goes from 256 to 2,048 and then to 512 at boundaries on every

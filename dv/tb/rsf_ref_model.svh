@@ -173,6 +173,7 @@ class rsf_ref_model;
   int packet_kind[longint];
   int packet_broken[longint];
   bit packet_loose[longint];
+  bit stream_cut[TB_NUM_FLOWS];
 
   int sched_maybe[RSF_NUM_EP][RSF_NUM_DROPS];
   int sched_arrived[RSF_NUM_EP];
@@ -683,13 +684,35 @@ class rsf_ref_model;
   // The rest of a packet that lost a cell is discarded at release, and the first of those cells
   // carries the abort beat when the packet was already open on the host port
   function void break_packet(rsf_sched_cell c);
-    longint key = packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no);
+    int flow = rsf_flow(c.src, c.dst, c.cls);
+    longint key = packet_key(flow, c.pkt_no);
+    rsf_sched_cell next_cell = null;
     if (packet_broken.exists(key)) return;
     packet_broken[key] = c.cell_no;
     for (int n = c.cell_no + 1; n < RSF_MAX_PKT_CELLS; n++) begin
       longint cell_key = sched_key(c.src, c.dst, c.cls, c.pkt_no, n);
       if (!sched_cells.exists(cell_key)) continue;
       if (sched_cells[cell_key].verdict == SCHED_RELEASE) discard(sched_cells[cell_key]);
+    end
+
+    // A lost last cell leaves the packet open until the next cell of the stream or the scheduled
+    // timeout closes it, and the specification leaves open what happens to that next cell
+    if (c.cell_no == 0 || c.cell_no + 1 < (c.len + RSF_CELL_BYTES - 1) / RSF_CELL_BYTES) return;
+    stream_cut[flow] = 1;
+    foreach (held[c.dst][i]) begin
+      rsf_sched_cell other = held[c.dst][i];
+      if (rsf_flow(other.src, other.dst, other.cls) != flow || other.due <= c.due) continue;
+      if (next_cell == null || other.due < next_cell.due) next_cell = other;
+    end
+    if (next_cell != null) loosen_packet(next_cell);
+  endfunction
+
+  function void loosen_packet(rsf_sched_cell c);
+    loosen(c, -1);
+    packet_loose[packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)] = 1;
+    for (int n = c.cell_no + 1; n < RSF_MAX_PKT_CELLS; n++) begin
+      longint cell_key = sched_key(c.src, c.dst, c.cls, c.pkt_no, n);
+      if (sched_cells.exists(cell_key)) loosen(sched_cells[cell_key], -1);
     end
   endfunction
 
@@ -779,13 +802,24 @@ class rsf_ref_model;
         packet_broken.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)))
       discard(c);
     if (c.verdict == SCHED_RELEASE &&
-        packet_loose.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)))
+        (packet_loose.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)) ||
+         stream_cut[rsf_flow(c.src, c.dst, c.cls)]))
       judge(c, SCHED_EITHER, -1);
     list_due(c);
   endfunction
 
-  // The host held m_axis_tready low in the cycle before a due cell
-  function void sched_held_off(rsf_sched_cell c);
+  // The host held m_axis_tready low in the cycle before a due cell. With a beat waiting the cell
+  // cannot start on time and is dropped. With the port idle the specification can be read either
+  // way, so both outcomes pass.
+  function void sched_held_off(rsf_sched_cell c, bit beat_waiting);
+    if (!beat_waiting) begin
+      if (c.verdict == SCHED_RELEASE) begin
+        loosen_packet(c);
+        c.reason = RSF_DROP_RSM_SCHED_BP;
+        sched_maybe[c.dst][RSF_DROP_RSM_SCHED_BP]++;
+      end
+      return;
+    end
     c.held_off = 1;
     if (c.verdict == SCHED_RELEASE) judge(c, SCHED_DROP, RSF_DROP_RSM_SCHED_BP);
     else if (c.verdict == SCHED_EITHER) sched_maybe[c.dst][RSF_DROP_RSM_SCHED_BP]++;

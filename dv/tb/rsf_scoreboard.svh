@@ -463,7 +463,7 @@ class rsf_scoreboard;
     if (list != null && !egress_ready_before[ep])
       foreach (list.cells[i])
       if (list.cells[i].verdict == SCHED_RELEASE || list.cells[i].verdict == SCHED_EITHER)
-        model.sched_held_off(list.cells[i]);
+        model.sched_held_off(list.cells[i], egress_hold[ep]);
 
     if (fresh) begin
       if (tuser[2]) sched_abort_beat(ep, now, tid, tdest, list);
@@ -537,7 +537,9 @@ class rsf_scoreboard;
   endfunction
 
   function void sched_abort_beat(int ep, longint now, int tid, int tdest, rsf_sched_due list);
-    bit expected = 0;
+    int flow = rsf_flow(tid, ep, tdest);
+    bit expected = model.stream_cut[flow];
+    model.stream_cut[flow] = 0;
     abort_edges.push_back(now);
     if (list != null)
       foreach (list.cells[i]) begin

@@ -10,7 +10,7 @@ module tb_top_sched_exact_4096;
 
   // Every third slot of every plane, each source to another destination per slot, so no two
   // sources meet in one slot of one plane. A destination then takes at most 4 cells per 54
-  // cycles, about 303 in any 4,096 cycles, inside the 384-cell partition.
+  // cycles, at most 304 in any 4,096 cycles, inside the 384-cell partition.
   initial if (tb_top.h.selected("top_sched_exact_4096")) begin
     longint stop;
 
