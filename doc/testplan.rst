@@ -293,8 +293,9 @@ the destination judges a cell a few cycles later, a cell that comes within 40
 cycles of a rule may go either way, and the drop counters are then checked
 against a range. A released cell must present its first beat on ``m_axis`` in
 exactly the predicted cycle, and the cells of one stream must leave in
-sequence order. ``m_axis_tready`` low in the cycle before the release cycle
-drops the cell (``RSM_SCHED_BP``). At the end, every scheduled cell that
+sequence order. ``m_axis_tready`` low in the cycle before the release cycle,
+with a beat waiting on the port, drops the cell (``RSM_SCHED_BP``). With the
+port idle in that cycle the cell may leave or be dropped. At the end, every scheduled cell that
 reached its destination and did not leave must be counted once in the drop
 counters, and every cell must sit in a slot of the calendar in force in its
 superframe, at phase 4p of the slot. Stamps of all cells, credit, control and
@@ -347,10 +348,12 @@ integrated.
        cycle into one endpoint at D = 1,024), partition drops are counted and
        nothing is released late.
      - ``top_sched_overload``
-   * - ``m_axis_tready`` low in the cycle before a due cell drops exactly that
-       cell, counted as ``RSM_SCHED_BP``, and later cells keep their cycles.
-       When the dropped cell is the middle cell of a 3-cell packet, the cycle
-       of the last cell carries a null beat with ``tlast`` and abort.
+   * - ``m_axis_tready`` low in the cycle before a due cell, with a beat
+       waiting, drops exactly that cell, counted as ``RSM_SCHED_BP``, and later
+       cells keep their cycles. When the dropped cell is the middle cell of a
+       3-cell packet, the cycle of the last cell carries a null beat with
+       ``tlast`` and abort. Four single cells and two middle cells must be
+       held off this way.
      - ``top_sched_backpressure``
    * - Long best-effort packets and scheduled packets from one source to one
        destination. Scheduled beats cut into the open best-effort packet of
