@@ -334,16 +334,31 @@ module rsf_rob (
   wire                              drain_err;
   wire                              event_err;
 
+  // Lowest set bit as a two-level tree of eight groups
+  function automatic [2:0] lowest_of_eight;
+    input [7:0] bits;
+    integer k;
+    begin
+      lowest_of_eight = 3'd0;
+      for (k = 7; k >= 0; k = k - 1) begin
+        if (bits[k]) begin
+          lowest_of_eight = k[2:0];
+        end
+      end
+    end
+  endfunction
+
   function automatic [OffsetW-1:0] lowest_index;
     input [RSF_WINDOW-1:0] bits;
-    reg     [RSF_WINDOW-1:0] one_hot;
-    integer                  k;
+    reg     [7:0] group_any;
+    reg     [2:0] group;
+    integer       g;
     begin
-      one_hot      = bits & (~bits + 1'b1);
-      lowest_index = {OffsetW{1'b0}};
-      for (k = 0; k < RSF_WINDOW; k = k + 1) begin
-        lowest_index = lowest_index | ({OffsetW{one_hot[k]}} & k[OffsetW-1:0]);
+      for (g = 0; g < 8; g = g + 1) begin
+        group_any[g] = |bits[g*8+:8];
       end
+      group        = lowest_of_eight(group_any);
+      lowest_index = {group, lowest_of_eight(bits[group*8+:8])};
     end
   endfunction
 

@@ -36,20 +36,41 @@ module rsf_rob_free #(
   reg     [         WordSelW-1:0] word_sel;
   reg     [            CELLS-1:0] alloc_mask;
   reg     [            CELLS-1:0] free_mask;
-  reg     [            WordW-1:0] lowest;
   wire                            double_free_err;
   integer                         word;
-  integer                         i;
+
+  // Lowest set bit of 64 as a tree of eight groups, no carry chain
+  function automatic [2:0] lowest_of_eight;
+    input [7:0] bits;
+    integer k;
+    begin
+      lowest_of_eight = 3'd0;
+      for (k = 7; k >= 0; k = k - 1) begin
+        if (bits[k]) begin
+          lowest_of_eight = k[2:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [WordIdxW-1:0] lowest_of_word;
+    input [WordW-1:0] bits;
+    reg     [7:0] group_any;
+    reg     [2:0] group;
+    integer       k;
+    begin
+      for (k = 0; k < 8; k = k + 1) begin
+        group_any[k] = |bits[k*8+:8];
+      end
+      group          = lowest_of_eight(group_any);
+      lowest_of_word = {group, lowest_of_eight(bits[group*8+:8])};
+    end
+  endfunction
 
   // lowest free bit per word, then the lowest word with a free bit
   always @* begin
-    word_low = {WordIdxW * NumWords{1'b0}};
     for (word = 0; word < NumWords; word = word + 1) begin
-      lowest = map_q[word*WordW+:WordW] & (~map_q[word*WordW+:WordW] + 1'b1);
-      for (i = 0; i < WordW; i = i + 1) begin
-        word_low[word*WordIdxW+:WordIdxW] = word_low[word*WordIdxW+:WordIdxW] |
-            ({WordIdxW{lowest[i]}} & i[WordIdxW-1:0]);
-      end
+      word_low[word*WordIdxW+:WordIdxW] = lowest_of_word(map_q[word*WordW+:WordW]);
     end
     word_sel = {WordSelW{1'b0}};
     for (word = NumWords - 1; word >= 0; word = word - 1) begin
