@@ -57,8 +57,10 @@ localparam integer RSF_CHK_ECC2 = 5;
 localparam integer RSF_CHK_CRC = 6;
 localparam integer RSF_CHK_W = 7;
 
-// Classes that drive the fault output
-localparam [RSF_CHK_W-1:0] RSF_CHK_FAULT_MASK = 7'b000_1111;
+// Classes that drive the fault output. ECC2 is only raised by RAMs that hold
+// pointers, sequence numbers or window state; an uncorrectable cell payload is
+// a counted packet drop instead.
+localparam [RSF_CHK_W-1:0] RSF_CHK_FAULT_MASK = 7'b010_1111;
 
 // Units in fault status order
 localparam integer RSF_UNIT_ING = 0;

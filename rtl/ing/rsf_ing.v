@@ -863,11 +863,10 @@ module rsf_ing (
     end
   end
 
-  localparam integer EvtW = RSF_ING_NDROP + 5;
+  localparam integer EvtW = RSF_ING_NDROP + 4;
   wire [EvtW-1:0] evt_q;
   wire evt_perr;
   wire link_double_q;
-  wire cell_double_q;
   wire table_bad_q;
 
   rsf_preg #(
@@ -877,7 +876,7 @@ module rsf_ing (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({table_bad, link_double, cell_double, corr_evt, ws_append, drop_now}),
+      .d    ({table_bad, link_double, corr_evt, ws_append, drop_now}),
       .q    (evt_q),
       .err  (evt_perr)
   );
@@ -885,9 +884,8 @@ module rsf_ing (
   assign ing_drop_evt = evt_q[RSF_ING_NDROP-1:0];
   assign ing_pkt_in_evt = evt_q[RSF_ING_NDROP];
   assign ing_ecc_corr_evt = evt_q[RSF_ING_NDROP+1];
-  assign cell_double_q = evt_q[RSF_ING_NDROP+2];
-  assign link_double_q = evt_q[RSF_ING_NDROP+3];
-  assign table_bad_q = evt_q[RSF_ING_NDROP+4];
+  assign link_double_q = evt_q[RSF_ING_NDROP+2];
+  assign table_bad_q = evt_q[RSF_ING_NDROP+3];
 
   // Checker flags. Register parity and FSM checks stay combinational on
   // their flops because rsf_sm registers them once more within its 2-cycle
@@ -898,7 +896,7 @@ module rsf_ing (
   assign ing_chk[RSF_CHK_TVEC] = 1'b0;
   assign ing_chk[RSF_CHK_RELCMP] = 1'b0;
   assign ing_chk[RSF_CHK_ECC1] = ing_ecc_corr_evt;
-  assign ing_chk[RSF_CHK_ECC2] = cell_double_q | link_double_q;
+  assign ing_chk[RSF_CHK_ECC2] = link_double_q;
   assign ing_chk[RSF_CHK_CRC] = 1'b0;
 
 endmodule
