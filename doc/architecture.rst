@@ -240,7 +240,8 @@ never load or start a cell in the same cycle.
    * - S - 1
      - With the link credit and the control request of this cycle, the
        selector picks a scheduled cell, a keepalive, a control cell or the
-       next credit cell
+       next credit cell. A control cell goes ahead of credit data only
+       after data has passed it seven times.
    * - S
      - Pop toward rsf_ing, and the scheduled sequence number is read and
        written back

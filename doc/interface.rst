@@ -638,12 +638,19 @@ is chosen in the cycle before the slot starts, in this order:
 
 #. the scheduled cell named by the plane's calendar entry for the slot
 #. a keepalive that is due while the plane's receiver is quiet
-#. a control cell from rsf_crd that may use the plane
+#. a control cell from rsf_crd that may use the plane, if credit data has
+   passed it in the last seven slots in a row
 #. the next cell of the credit packet in progress
+#. a control cell from rsf_crd that may use the plane
 #. a keepalive that is due
 
 Only the keepalives can use a plane that is not active. Every cell needs a
-link credit at the time of choice.
+link credit at the time of choice. A control cell that waits behind credit
+data counts every slot of a plane it may use that data takes from it, so
+under full load control cells take at least one slot in eight and wait at
+most seven such slots. We let data go first because rsf_crd has a control
+cell ready for nearly every third slot under load, and with control first
+``top_throughput`` delivered 3.5 Gb/s instead of 4.6 Gb/s.
 
 A peer's receive mask is the ``rx_mask`` of the newest control cell accepted
 from it, all ones until then. Credit cells and scheduled cells go to a peer

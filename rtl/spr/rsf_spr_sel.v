@@ -1,10 +1,10 @@
 // Slot selector for the four plane transmitters. We judge the slow inputs
 // two cycles before each slot start, decide one cycle before it, pop in the
 // slot start cycle, and the choice travels down a short pipeline to the load
-// three cycles later. A slot carries its calendar's
-// scheduled cell first, then an urgent keepalive, a control cell, the next
-// cell of the credit packet in progress, or an idle keepalive. Credit packets
-// start only on a go from rsf_crd, and one go is outstanding at a time.
+// three cycles later. A slot carries its calendar's scheduled cell first,
+// then an urgent keepalive, the next cell of the credit packet in progress or
+// a control cell, or an idle keepalive. Credit packets start only on a go
+// from rsf_crd, and one go is outstanding at a time.
 module rsf_spr_sel (
     input  wire        clk,
     input  wire        rst_n,
@@ -75,6 +75,8 @@ module rsf_spr_sel (
   localparam [RSF_PHASE_W-1:0] EarlyPhase3 = PrepPhase3 - 1'b1;
   localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 6;
   localparam integer EntryValidBit = 6;
+  localparam integer CtlWaitW = 3;
+  localparam [CtlWaitW-1:0] CtlWaitMax = 3'd7;
   localparam [LenW-1:0] LenOne = 1;
 
   // Slot decision
@@ -101,6 +103,9 @@ module rsf_spr_sel (
   wire                          slot_open;
   wire                          can_send;
   wire                          want_ctl;
+  wire                          ctl_urgent;
+  wire    [       CtlWaitW-1:0] ctl_wait_q;
+  wire    [       CtlWaitW-1:0] ctl_wait_d;
   wire                          want_data;
   wire                          take_ctl;
   wire                          take_ka;
@@ -198,7 +203,7 @@ module rsf_spr_sel (
   wire                          pop_s4;
   wire    [         StageW-1:0] stage_s1_next;
   wire    [         StageW-1:0] stage_s2_next;
-  wire    [               14:0] err_vec;
+  wire    [               15:0] err_vec;
   integer                       class_index;
   integer                       open_index;
 
@@ -340,9 +345,28 @@ module rsf_spr_sel (
   // A due keepalive waits for an idle slot, unless the receiver of the plane
   // has heard nothing for a keepalive period. Then it goes ahead of control
   // and data, so one-way traffic cannot starve the plane of its own keepalives.
+  // A control cell gives way to credit data until data has passed it in
+  // seven slots, which keeps control at no more than one slot in eight under
+  // full load and still bounds its wait.
+  assign ctl_urgent = (ctl_wait_q == CtlWaitMax);
   assign take_ka = can_send && (ka_urgent || (ka_due_q && !want_ctl && !want_data));
-  assign take_ctl = can_send && !ka_urgent && want_ctl;
-  assign take_data = can_send && !ka_urgent && !want_ctl && want_data;
+  assign take_ctl = can_send && !ka_urgent && want_ctl && (!want_data || ctl_urgent);
+  assign take_data = can_send && !ka_urgent && want_data && !(want_ctl && ctl_urgent);
+
+  assign ctl_wait_d = (!crd_ctl_valid || take_ctl) ? {CtlWaitW{1'b0}} :
+                      (want_ctl && take_data) ? ctl_wait_q + 1'b1 : ctl_wait_q;
+
+  rsf_preg #(
+      .WIDTH(CtlWaitW)
+  ) u_ctl_wait (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (slot_open),
+      .d    (ctl_wait_d),
+      .q    (ctl_wait_q),
+      .err  (err_vec[15])
+  );
 
   always @* begin
     if (take_sched) begin
