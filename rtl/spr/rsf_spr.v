@@ -180,6 +180,12 @@ module rsf_spr (
   wire    [        RSF_HDR_BITS-1:0] grant_hdr;
   wire    [       RSF_CELL_BITS-1:0] grant_data;
   wire    [              Planes-1:0] ka_valid;
+  wire                               granted_any_q;
+  wire    [             ActionW-1:0] granted_action_q;
+  wire    [              Planes-1:0] granted_q;
+  wire                               granted_frame_ok_q;
+  wire    [           RSF_TMO_W-1:0] ka_count_q;
+  wire                               granted_err;
 
   // Output stage
   wire                               out_free;
@@ -406,7 +412,7 @@ module rsf_spr (
           .rx_silent   (rx_silent[g]),
           .tx_stall    (tx_stall[g]),
           .ka_valid    (ka_valid[g]),
-          .ka_count    (grant_data[RSF_KA_COUNT_HI:RSF_KA_COUNT_LO]),
+          .ka_count    (ka_count_q),
           .plane_up    (plane_up[g]),
           .link_restart(link_restart[g]),
           .parity_err  (health_parity_err[g]),
@@ -493,7 +499,6 @@ module rsf_spr (
   assign grant_action = head_action_q[ActionW*grant_plane+:ActionW];
   assign grant_hdr    = head_hdr[RSF_HDR_BITS*grant_plane+:RSF_HDR_BITS];
   assign grant_data   = head_data[RSF_CELL_BITS*grant_plane+:RSF_CELL_BITS];
-  assign ka_valid     = (grant_action == ActKeepalive) ? head_grant : {Planes{1'b0}};
 
   // Output stage toward rob and crd
   // The output registers take the granted head whenever the stage is free,
@@ -555,21 +560,43 @@ module rsf_spr (
     end
   endgenerate
 
+  // Each grant is recorded for a cycle, so the events and the keepalive
+  // check start from flops instead of from the arbiter
+  rsf_preg #(
+      .WIDTH(1 + ActionW + Planes + 1 + RSF_TMO_W)
+  ) u_granted (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(sm_latent),
+      .en(1'b1),
+      .d({
+        grant_any,
+        grant_action,
+        head_grant,
+        head_frame_ok[grant_plane],
+        grant_data[RSF_KA_COUNT_HI:RSF_KA_COUNT_LO]
+      }),
+      .q({granted_any_q, granted_action_q, granted_q, granted_frame_ok_q, ka_count_q}),
+      .err(granted_err)
+  );
+
+  assign ka_valid = (granted_action_q == ActKeepalive) ? granted_q : {Planes{1'b0}};
+
   // Drop and traffic events
   always @* begin
     drop_d = {RSF_SPR_NDROP{1'b0}};
-    if (grant_any) begin
-      drop_d[DropHdrCrc]      = (grant_action == ActHdrCrc);
-      drop_d[DropCtlCrc]      = (grant_action == ActCtlCrc);
-      drop_d[DropMisroute]    = (grant_action == ActMisroute);
-      drop_d[DropSrcDisabled] = (grant_action == ActSrcDisabled);
+    if (granted_any_q) begin
+      drop_d[DropHdrCrc]      = (granted_action_q == ActHdrCrc);
+      drop_d[DropCtlCrc]      = (granted_action_q == ActCtlCrc);
+      drop_d[DropMisroute]    = (granted_action_q == ActMisroute);
+      drop_d[DropSrcDisabled] = (granted_action_q == ActSrcDisabled);
     end
     drop_d[DropSchedMiss] = sched_miss;
   end
 
-  assign rx_cell_d = (grant_action == ActData) ? head_grant : {Planes{1'b0}};
-  assign crc_fail_d = grant_any && ((grant_action == ActCtlCrc) ||
-                                    ((grant_action == ActHdrCrc) && head_frame_ok[grant_plane]));
+  assign rx_cell_d = (granted_action_q == ActData) ? granted_q : {Planes{1'b0}};
+  assign crc_fail_d = granted_any_q && ((granted_action_q == ActCtlCrc) ||
+                                        ((granted_action_q == ActHdrCrc) && granted_frame_ok_q));
 
   rsf_preg #(
       .WIDTH(RSF_SPR_NDROP + 2 * Planes + 2)
@@ -591,7 +618,7 @@ module rsf_spr (
 
   // Checkers
   assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
-                                   (|tx_err) |
+                                   granted_err | (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
                                    (|peer_mask_err);
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
