@@ -337,11 +337,11 @@ scheduled sequence table.
    * - Item
      - Figure
    * - Cells after mapping to IHP SG13G2
-     - 35,802
+     - 36,020
    * - Flip-flops
-     - 10,204
+     - 10,234
    * - Cells of the selector, one transmitter, one receiver
-     - 7,718, 2,311, 3,167
+     - 7,824, 2,309, 3,167
 
 Safety mechanisms
 -----------------
