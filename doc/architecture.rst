@@ -612,7 +612,8 @@ rsf_rsm as ``rob_rd_uncorr``, which drops the packet.
    * - S - 1
      - With the link credit and the control request of this cycle, the
        selector picks a scheduled cell, a keepalive, a control cell or the
-       next credit cell
+       next credit cell. A control cell goes ahead of credit data only
+       after data has passed it seven times.
    * - S
      - Pop toward rsf_ing, and the scheduled sequence number is read and
        written back
@@ -708,11 +709,11 @@ scheduled sequence table.
    * - Item
      - Figure
    * - Cells after mapping to IHP SG13G2
-     - 35,802
+     - 36,020
    * - Flip-flops
-     - 10,204
+     - 10,234
    * - Cells of the selector, one transmitter, one receiver
-     - 7,718, 2,311, 3,167
+     - 7,824, 2,309, 3,167
 
 Safety mechanisms
 -----------------
