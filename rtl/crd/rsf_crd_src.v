@@ -215,7 +215,11 @@ module rsf_crd_src (
   wire [            7:0] s3_lane_check;
   wire [RSF_NUM_VOQ-1:0] elig_q;
   wire [RSF_NUM_VOQ-1:0] elig_d;
+  wire                   s3_stall;
   wire                   s3_stuck;
+  wire                   s3_stuck_lost;
+  wire [RSF_NUM_VOQ-1:0] stuck_q;
+  wire [RSF_NUM_VOQ-1:0] stuck_d;
   wire [     RSF_EP_W:0] trigger_q;
   wire [     RSF_EP_W:0] trigger_d;
 
@@ -231,6 +235,7 @@ module rsf_crd_src (
   wire                   parity_hist_err;
   wire                   parity_elig_err;
   wire                   parity_trigger_err;
+  wire                   parity_stuck_err;
   wire [            1:0] tx_ecc_q;
   wire [            2:0] cmp_err;
 
@@ -658,8 +663,35 @@ module rsf_crd_src (
   assign s3_credit =
       (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC) ||
       (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_BE);
-  assign s3_stuck = s3_valid_q && run && s3_credit && s3_word[SyncedBit] && s3_fresh &&
+  assign s3_stall = s3_valid_q && run && s3_credit && s3_word[SyncedBit] && s3_fresh &&
                     (s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && !s3_covers;
+
+  // Only a head packet that has just become stuck asks for a control cell. The
+  // refresh op passes every VOQ through here all the time, so a stall that is
+  // still there must not trigger again. A trigger that loses the register to
+  // one from stage 2 for another peer is left unmarked and retried.
+  assign s3_stuck = s3_stall && !stuck_q[s3_idx];
+  assign s3_stuck_lost = s3_stuck && s2_valid && s2_trigger &&
+                         (s2_idx[RSF_VOQ_W-1:RSF_CLASS_W] != s3_idx[RSF_VOQ_W-1:RSF_CLASS_W]);
+
+  generate
+    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_stuck
+      assign stuck_d[v] = (s3_valid_q && (s3_idx == v[RSF_VOQ_W-1:0])) ?
+          (s3_stall && !s3_stuck_lost) : stuck_q[v];
+    end
+  endgenerate
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_VOQ)
+  ) u_stuck (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (stuck_d),
+      .q    (stuck_q),
+      .err  (parity_stuck_err)
+  );
 
   generate
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_elig
@@ -756,7 +788,7 @@ module rsf_crd_src (
   assign trigger_peer = trigger_q[RSF_EP_W-1:0];
 
   assign parity_err = (|reg_err) | parity_go_err | parity_hist_err | parity_elig_err |
-                      parity_trigger_err;
+                      parity_trigger_err | parity_stuck_err;
   assign tvec_err = |cmp_err;
   rsf_preg #(
       .WIDTH(2)
