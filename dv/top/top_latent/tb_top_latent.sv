@@ -142,6 +142,12 @@ module tb_top_latent;
     base_errors = tb_top.h.sb.errors;
     tb_top.h.wait_planes(VICTIM, tb_top.h.cfg.plane_mask, 20_000);
 
+    // The victim stays down for longer than four refresh periods while it
+    // waits for the grid pulse, so its peers count it lost and flush every
+    // packet for it until they accept one of its control cells. We wait one
+    // refresh period, within which each peer gets one, before the traffic.
+    tb_top.h.wait_cycles(tb_top.h.cfg.refresh + 512);
+
     // Clean traffic through the victim, scored by the harness
     start_traffic();
     tb_top.h.wait_cycles(CLEAN_CYCLES);
