@@ -32,13 +32,13 @@ module tb_top_sched_dchange;
 
     tb_top.h.wait_cycles(RSF_SF_CYCLES / 2);
     tb_top.env.commit_delay(2_048);
-    tb_top.env.wait_mid_superframe();
+    tb_top.h.wait_cycles(tb_top.env.to_boundary() + 2_000);
     tb_top.env.expect_active(RSF_REG_ACT_DELAY, 2_048, "ACT_DELAY");
     tb_top.h.wait_cycles(RSF_SF_CYCLES / 2);
     order_before = 0;
     for (int e = 0; e < TB_NUM_EP; e++) order_before += tb_top.env.predicted(e, RSF_DROP_SCHED_ORDER);
     tb_top.env.commit_delay(512);
-    tb_top.env.wait_mid_superframe();
+    tb_top.h.wait_cycles(tb_top.env.to_boundary() + 2_000);
     tb_top.env.expect_active(RSF_REG_ACT_DELAY, 512, "ACT_DELAY");
     wait fork;
     tb_top.env.drain();
