@@ -607,7 +607,10 @@ module rsf_cal (
   assign cal_rd_ready = ack_q;
   assign cal_rd_data = ram_rdata;
 
+  // A calendar entry with bad parity only empties its slot. It is reported in
+  // the ECC1 class, which never raises fault, because an unwritten calendar
+  // word can read back with any parity.
   assign cal_chk = ({{(RSF_CHK_W - 1) {1'b0}}, |reg_err} << RSF_CHK_PARITY) |
-                   ({{(RSF_CHK_W - 1) {1'b0}}, entry_bad} << RSF_CHK_ECC2);
+                   ({{(RSF_CHK_W - 1) {1'b0}}, entry_bad} << RSF_CHK_ECC1);
 
 endmodule
