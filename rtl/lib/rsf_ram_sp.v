@@ -2,7 +2,8 @@
 // A read (en and not we) presents rdata in the next cycle, and rdata holds
 // until the next read. The behavioral model is used by default, and
 // RSF_SRAM_MACROS selects a tiling of the IHP SG13G2 single-port macros.
-// A size without a tiling fails elaboration under that define.
+// Under that define, tables of at most 4,096 bits without a tiling stay in
+// flops and larger ones fail elaboration.
 module rsf_ram_sp #(
     parameter integer DEPTH  = 512,
     parameter integer WIDTH  = 64,
@@ -36,6 +37,8 @@ module rsf_ram_sp #(
 
 `else
 
+  localparam integer FLOP_BITS = 1024;
+  localparam integer FLOP_LIMIT = 4096;
   localparam integer TILE64_W = 64;
   localparam integer BANK_ADDR_W_8K = 12;
 
@@ -48,10 +51,10 @@ module rsf_ram_sp #(
   localparam integer MACRO_ADDR_W = SPLIT_8K ? BANK_ADDR_W_8K : ADDR_W;
   localparam integer TILES = WIDTH / MACRO_W;
   localparam integer BANKS = DEPTH / MACRO_DEPTH;
+  localparam FLOPS = (DEPTH * WIDTH <= FLOP_BITS) || (!SUPPORTED && DEPTH * WIDTH <= FLOP_LIMIT);
 
-  wire             read_en;
-  wire             write_en;
-  wire [WIDTH-1:0] bank_rdata[0:BANKS-1];
+  wire read_en;
+  wire write_en;
 
   assign read_en  = en & ~we;
   assign write_en = en & we;
@@ -59,9 +62,25 @@ module rsf_ram_sp #(
   genvar bank;
   genvar tile;
   generate
-    if (!SUPPORTED) begin : g_no_mapping
+    if (FLOPS) begin : g_flops
+      reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (write_en) begin
+          mem_q[addr] <= wdata;
+        end
+        if (read_en) begin
+          rdata_q <= mem_q[addr];
+        end
+      end
+
+      assign rdata = rdata_q;
+    end else if (!SUPPORTED) begin : g_no_mapping
       rsf_ram_sp_size_has_no_macro_mapping u_error ();
     end else begin : g_macro
+      wire [WIDTH-1:0] bank_rdata[0:BANKS-1];
+
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         wire bank_sel;
 
