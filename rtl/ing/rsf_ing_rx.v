@@ -526,6 +526,7 @@ module rsf_ing_rx (
   wire take_onehot_err;
   reg [RSF_CELL_BITS-1:0] data_taken;
   integer t;
+  integer u;
 
   always @* begin
     for (t = 0; t < NumBufs; t = t + 1) begin
@@ -548,9 +549,9 @@ module rsf_ing_rx (
 
   always @* begin
     data_taken = {RSF_CELL_BITS{1'b0}};
-    for (t = 0; t < NumBufs; t = t + 1) begin
+    for (u = 0; u < NumBufs; u = u + 1) begin
       data_taken = data_taken
-          | ({RSF_CELL_BITS{take_onehot_q[t]}} & data_bus[t*RSF_CELL_BITS+:RSF_CELL_BITS]);
+          | ({RSF_CELL_BITS{take_onehot_q[u]}} & data_bus[u*RSF_CELL_BITS+:RSF_CELL_BITS]);
     end
   end
 
