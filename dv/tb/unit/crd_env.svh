@@ -29,6 +29,9 @@ class crd_env;
   int peer_ctl_min;
   int peer_ctl_max;
   bit verbose;
+  // cells taken for a held peer wait here in take order until the test delivers them
+  bit hold_peer[RSF_NUM_EP];
+  crd_flight held[$];
 
   crd_peer peers[RSF_NUM_EP];
 
@@ -180,6 +183,7 @@ class crd_env;
     for (int p = 0; p < RSF_NUM_EP; p++) begin
       peers[p] = new(this, p);
       tx_seq[p] = 0;
+      hold_peer[p] = 0;
       last_take[p] = -1000;
       trk_valid[p] = 0;
       trk_seq[p] = 0;
@@ -874,7 +878,10 @@ class crd_env;
       f.payload = vif.crd_ctl_payload;
       f.due = cycle + pick_latency();
       tx_seq[f.peer] = seq_add(tx_seq[f.peer], 1);
-      if (loss_pct == 0 || $urandom_range(99) >= loss_pct) to_peer.push_back(f);
+      if (hold_peer[f.peer]) begin
+        f.due = cycle;
+        held.push_back(f);
+      end else if (loss_pct == 0 || $urandom_range(99) >= loss_pct) to_peer.push_back(f);
     end
     if (!vif.crd_ctl_valid || ready_prev || vif.spr_ctl_ready) pres_cycle = cycle + 1;
     ready_prev = vif.spr_ctl_ready;
