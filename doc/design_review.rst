@@ -40,7 +40,7 @@ described in the test plan under that name.
      - A late copy of a sync request rewound a window after data had started.
      - livelock
      - Sync epoch per flow. A repeat of the applied epoch is a normal request.
-     - ``crd_review``, ``make model``, planned: ``crd_sync_copies``
+     - ``crd_review``, ``crd_sync_copies``, ``make model``
    * - 4
      - One cycle of host backpressure pushed a scheduled cell and the next
        three off their exact cycles.

@@ -175,7 +175,7 @@ goes out while a guaranteed window waits.
    * - Start-up with skewed planes and duplicated, reordered sync requests.
        No window is rewound and nothing is dropped. An older and then a newer
        copy of a sync to the same session end in the same state.
-     - planned: ``crd_sync_copies``
+     - ``crd_sync_copies``
    * - A resync echoing an old epoch is ignored. A resync for the current
        epoch is followed by exactly one sync and no data loss.
      - planned: ``crd_resync_epoch``
@@ -191,15 +191,15 @@ goes out while a guaranteed window waits.
      - planned: ``crd_quiet_drops_old``
    * - A source left with one cell of credit starts a packet whose completion
        grant rounds up past a grant unit, and the window bound holds.
-     - planned: ``crd_completion_misaligned``
+     - ``crd_completion_misaligned``
    * - A flow that loses its sync in the middle of a packet finishes the
        packet under the old epoch. No cell of the next session is accepted
        under the old sync.
-     - planned: ``crd_resync_mid_packet``
+     - ``crd_resync_mid_packet``
    * - A window is synced and its grant is in flight when the destination
        loses the peer. A repeated sync request and the old grant must not
        leave the source with credit the window does not reserve.
-     - planned: ``crd_peer_loss_stale_grant``
+     - ``crd_peer_loss_stale_grant``
 
 Resequencing
 ============
