@@ -8,7 +8,8 @@ PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
 MODELS := $(wildcard dv/model/*.m)
 BUILD := build
 
-.PHONY: all ci lint lint-top lint-lib test elab model mutants mutants-ci synth gls pnr clean
+
+.PHONY: all ci lint lint-top lint-lib test test-pdk elab model mutants mutants-ci synth gls pnr clean
 
 all: ci
 
@@ -39,6 +40,11 @@ lint-lib:
 
 test:
 	scripts/run_tests.sh $(T)
+
+# the RAM wrappers' macro tilings against the PDK's SRAM models, outside CI
+test-pdk:
+	@test -d "$(PDK_ROOT)/ihp-sg13g2" || { echo "PDK_ROOT does not name an IHP SG13G2 install"; exit 1; }
+	TEST_LIST=dv/tests_pdk.list scripts/run_tests.sh $(T)
 
 # structural checks on the elaborated design
 

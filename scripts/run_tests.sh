@@ -9,7 +9,7 @@ jobs="${JOBS:-$(nproc)}"
 build_jobs="${BUILD_JOBS:-$((($(nproc) + 1) / 2))}"
 limit="${TEST_TIMEOUT:-900}"
 build_limit="${BUILD_TIMEOUT:-1800}"
-list=dv/tests.list
+list="${TEST_LIST:-dv/tests.list}"
 known_list=dv/known_failures.list
 out="${TEST_OUT:-build/test}"
 
