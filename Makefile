@@ -8,7 +8,6 @@ PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
 MODELS := $(wildcard dv/model/*.m)
 BUILD := build
 
-
 .PHONY: all ci lint lint-top lint-lib test test-pdk elab model mutants mutants-ci synth gls pnr clean
 
 all: ci
