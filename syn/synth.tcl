@@ -31,7 +31,7 @@ opt_clean -purge
 # Flops are named after their outputs for the timing reports. The yosys
 # prefix is needed because Tcl has its own rename.
 yosys rename -wire -suffix _reg t:sg13g2_*df*
-hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+hilomap -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 setundef -zero
 
 # The gate-level simulation keeps the bus ports, the layout flow wants bits.
