@@ -53,7 +53,9 @@ module tb_top_throughput;
     if (starved)
       $display("note: a host ran out of packets inside the window, so the rate is a lower bound");
     if (worst >= TARGET_GBPS) $display("TARGET throughput MET");
-    else $display("TARGET throughput MISSED %.3f Gb/s", worst);
+    else
+      tb_top.h.sb.error(
+          $sformatf("TARGET throughput MISSED %.3f Gb/s, below %.1f Gb/s", worst, TARGET_GBPS));
 
     tb_top.h.wait_quiescent(400_000, 2 * tb_top.h.cfg.refresh + 512);
     tb_top.h.final_checks(1, 1);
