@@ -209,8 +209,14 @@ module rsf_crd_msg (
   reg  [                    BodyW-1:0] body_d;
   wire [           RSF_NUM_PLANES-1:0] pick_planes;
   wire [           RSF_NUM_PLANES-1:0] pick_peer_mask;
+  wire [           RSF_NUM_PLANES-1:0] pick_usable;
+  reg  [           RSF_NUM_PLANES-1:0] pick_one;
+  wire [              RSF_PLANE_W-1:0] pick_turn;
+  reg  [              RSF_PLANE_W-1:0] pick_next;
+  wire [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_q;
+  reg  [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_d;
   wire                                 stale_cmp_err;
-  wire [                         14:0] reg_err;
+  wire [                         15:0] reg_err;
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
@@ -584,9 +590,9 @@ module rsf_crd_msg (
   // Control cells go on the planes both ends can use, and an announcement
   // on the plane of its round.
   assign pick_peer_mask = peer_rx_mask_q[pick_idx*4+:4] & spr_plane_active;
-  assign pick_planes = quiet ? ({{(RSF_NUM_PLANES - 1) {1'b0}}, 1'b1} << round_plane) :
-                       (pick_peer_mask != {RSF_NUM_PLANES{1'b0}}) ? pick_peer_mask :
+  assign pick_usable = (pick_peer_mask != {RSF_NUM_PLANES{1'b0}}) ? pick_peer_mask :
                        spr_plane_active;
+  assign pick_planes = quiet ? ({{(RSF_NUM_PLANES - 1) {1'b0}}, 1'b1} << round_plane) : pick_one;
 
   // transmit state machine: read four lanes of both tables, then offer
   assign offer_peer = offer_q[RSF_NUM_PLANES+3+:RSF_EP_W];
@@ -613,6 +619,9 @@ module rsf_crd_msg (
       TxOffer: begin
         if (taken) begin
           tx_state_d = TxIdle;
+        end else if ((offer_planes & spr_plane_active) == {RSF_NUM_PLANES{1'b0}}) begin
+          // The one plane offered went down, so any active plane will do
+          offer_d[3+:RSF_NUM_PLANES] = spr_plane_active;
         end
       end
       default: begin
@@ -647,6 +656,40 @@ module rsf_crd_msg (
       .d    (offer_d),
       .q    (offer_q),
       .err  (reg_err[13])
+  );
+
+  // One plane per cell, rotating per peer
+  assign pick_turn = turn_q[pick_idx*RSF_PLANE_W+:RSF_PLANE_W];
+
+  always @* begin : p_turn
+    integer k;
+    reg [RSF_PLANE_W-1:0] plane;
+    reg found;
+    pick_one = {RSF_NUM_PLANES{1'b0}};
+    pick_next = pick_turn;
+    found = 1'b0;
+    for (k = 0; k < RSF_NUM_PLANES; k = k + 1) begin
+      plane = pick_turn + k[RSF_PLANE_W-1:0];
+      if (!found && pick_usable[plane]) begin
+        pick_one[plane] = 1'b1;
+        pick_next = plane + 1'b1;
+        found = 1'b1;
+      end
+    end
+    turn_d = turn_q;
+    turn_d[pick_idx*RSF_PLANE_W+:RSF_PLANE_W] = pick_next;
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_EP * RSF_PLANE_W)
+  ) u_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (pick && !quiet),
+      .d    (turn_d),
+      .q    (turn_q),
+      .err  (reg_err[15])
   );
 
   assign tx_rd_en   = (tx_state_q == TxRead) && (offer_step < 3'd4);
