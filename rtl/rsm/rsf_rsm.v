@@ -106,6 +106,8 @@ module rsf_rsm (
   wire [           RSF_ROB_AW-1:0] st_head;
   wire [           RSF_ROB_AW-1:0] st_tail;
   wire [               CountW-1:0] cnt_next;
+  wire [           RSF_ROB_AW-1:0] cells_left;
+  wire                             gap_past_eop;
   reg  [                      1:0] new_mode;
   reg  [          RSF_EPOCH_W-1:0] new_epoch;
   reg  [          RSF_EPOCH_W-1:0] push_epoch;
@@ -258,6 +260,13 @@ module rsf_rsm (
   assign {st_mode, st_epoch, st_len, st_cnt, st_head, st_tail} = st;
   assign cnt_next = st_cnt + 1'b1;
 
+  // A null carries the skipped count in its address field. When the skip
+  // covers the open packet's EOP, the next packet's SOP may be gone too, so
+  // we wait for a SOP instead of discarding that packet's cells uncounted.
+  // A length of zero means the end of the discarded packet is not known.
+  assign cells_left = {{(RSF_ROB_AW - CountW) {1'b0}}, st_len - st_cnt};
+  assign gap_past_eop = (st_len != {CountW{1'b0}}) && (rob_rel_addr >= cells_left);
+
   always @* begin
     new_mode   = st_mode;
     new_epoch  = st_epoch;
@@ -285,12 +294,18 @@ module rsf_rsm (
       end
     end else if (rob_rel_null) begin
       if (st_mode == ModePacket) begin
-        new_mode                                     = ModeDiscard;
+        new_mode                                     = gap_past_eop ? ModeIdle : ModeDiscard;
+        new_cnt                                      = st_cnt + rob_rel_addr[CountW-1:0];
         push                                         = 1'b1;
         push_head                                    = st_head;
         push_epoch                                   = st_epoch;
         push_cells                                   = st_cnt;
         desc_drop[RSF_DROP_RSM_GAP-RSF_DROP_RSM_GAP] = 1'b1;
+      end else if (st_mode == ModeDiscard) begin
+        new_cnt = st_cnt + rob_rel_addr[CountW-1:0];
+        if (gap_past_eop) begin
+          new_mode = ModeIdle;
+        end
       end
     end else if (rob_rel_sop && st_mode == ModePacket) begin
       // The open packet is cut short. We drop it first and take the SOP
@@ -309,10 +324,12 @@ module rsf_rsm (
         push_drop = 1'b0;
       end else if (rob_rel_size > MaxCells) begin
         new_mode                                          = ModeDiscard;
+        new_len                                           = {CountW{1'b0}};
         push                                              = 1'b1;
         desc_drop[RSF_DROP_RSM_TOO_LONG-RSF_DROP_RSM_GAP] = 1'b1;
       end else if (rob_rel_size < MinMultiCells) begin
         new_mode                                        = ModeDiscard;
+        new_len                                         = {CountW{1'b0}};
         push                                            = 1'b1;
         desc_drop[RSF_DROP_RSM_LENGTH-RSF_DROP_RSM_GAP] = 1'b1;
       end else begin
@@ -340,6 +357,7 @@ module rsf_rsm (
             end
           end else if (cnt_next == st_len) begin
             new_mode                                        = ModeDiscard;
+            new_len                                         = {CountW{1'b0}};
             push                                            = 1'b1;
             desc_drop[RSF_DROP_RSM_LENGTH-RSF_DROP_RSM_GAP] = 1'b1;
           end else begin
@@ -348,7 +366,8 @@ module rsf_rsm (
           end
         end
         ModeDiscard: begin
-          push = 1'b1;
+          push    = 1'b1;
+          new_cnt = cnt_next;
           if (rob_rel_eop) begin
             new_mode = ModeIdle;
           end
@@ -356,12 +375,14 @@ module rsf_rsm (
         ModeIdle: begin
           push = 1'b1;
           new_mode = rob_rel_eop ? ModeIdle : ModeDiscard;
+          new_len = {CountW{1'b0}};
           desc_drop[RSF_DROP_RSM_NO_SOP-RSF_DROP_RSM_GAP] = 1'b1;
         end
         default: begin
           mode_bad = 1'b1;
           push     = 1'b1;
           new_mode = ModeDiscard;
+          new_len  = {CountW{1'b0}};
         end
       endcase
     end
