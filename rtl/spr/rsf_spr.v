@@ -561,7 +561,9 @@ module rsf_spr (
   endgenerate
 
   // Each grant is recorded for a cycle, so the events and the keepalive
-  // check start from flops instead of from the arbiter
+  // check start from flops instead of from the arbiter. The keepalive count
+  // is zeroed without a grant because the idle head data is unknown and
+  // would load X into the parity.
   rsf_preg #(
       .WIDTH(1 + ActionW + Planes + 1 + RSF_TMO_W)
   ) u_granted (
@@ -574,7 +576,7 @@ module rsf_spr (
         grant_action,
         head_grant,
         head_frame_ok[grant_plane],
-        grant_data[RSF_KA_COUNT_HI:RSF_KA_COUNT_LO]
+        grant_data[RSF_KA_COUNT_HI:RSF_KA_COUNT_LO] & {RSF_TMO_W{grant_any}}
       }),
       .q({granted_any_q, granted_action_q, granted_q, granted_frame_ok_q, ka_count_q}),
       .err(granted_err)
