@@ -275,7 +275,9 @@ module rsf_rsm_sched (
   assign word_sent    = {open_time_next, 1'b0, mode_sent, next_seq};
   assign word_dropped = {open_time_next, pend_dropped, mode_dropped, next_seq};
 
-  // stage, one cycle ahead of the first beat
+  // Stage, one cycle ahead of the first beat. It is zeroed without a valid
+  // cell because the idle ROB fields are unknown and would load X into the
+  // parity.
   rsf_preg #(
       .WIDTH(1 + StageW)
   ) u_stage (
@@ -283,8 +285,8 @@ module rsf_rsm_sched (
       .rst_n(rst_n),
       .lat(sm_latent),
       .en(1'b1),
-      .d({
-        rob_sched_valid,
+      .d(rob_sched_valid ? {
+        1'b1,
         in_action,
         in_stream,
         rob_sched_sop,
@@ -293,7 +295,7 @@ module rsf_rsm_sched (
         word_sent,
         word_dropped,
         in_evt
-      }),
+      } : {(1 + StageW){1'b0}}),
       .q({stage_valid_q, stage_q}),
       .err(reg_err[2])
   );
