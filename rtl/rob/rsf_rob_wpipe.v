@@ -783,7 +783,9 @@ module rsf_rob_wpipe (
     new_st[RowLo+:RSF_WINDOW]  = new_row;
   end
 
-  // Stage 3, write back and results
+  // Stage 3, write back and results. The window fields are zeroed without a
+  // valid stage 2 because they are unknown after reset and would load X
+  // into the parity.
   rsf_preg #(
       .WIDTH(1 + 3 + RSF_WIN_W + RSF_SEQ_W + 3 + RSF_SEQ_W + 4 + 6 + 10 + 1)
   ) u_s3 (
@@ -793,11 +795,8 @@ module rsf_rob_wpipe (
       .en(1'b1),
       .d({
         s2_valid,
-        s2_kind,
-        s2_win,
-        out_seq,
-        new_st[EpochLo+:3],
-        freed_n,
+        s2_valid ? {s2_kind, s2_win, out_seq, new_st[EpochLo+:3], freed_n} :
+            {(3 + RSF_WIN_W + RSF_SEQ_W + 3 + RSF_SEQ_W){1'b0}},
         arr_result & {4{s2_valid}},
         release_cell & s2_valid,
         skip & s2_valid,
