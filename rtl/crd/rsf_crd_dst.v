@@ -580,6 +580,8 @@ module rsf_crd_dst (
   assign s1_check = s1_q[ReqStageW-1] && (s1_q[ReqStageW-2-:3] != OpInit) &&
                     !(scan_active && scan_init);
 
+  // The word is zeroed when it is not checked because words not yet written
+  // by the scan after reset read as X and would load it into the parity.
   rsf_preg #(
       .WIDTH(WordW)
   ) u_word (
@@ -587,7 +589,7 @@ module rsf_crd_dst (
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({req_fixed[ReqWordW-1:0], grant_fixed[GrantWordW-1:0]}),
+      .d    (s1_check ? {req_fixed[ReqWordW-1:0], grant_fixed[GrantWordW-1:0]} : {WordW{1'b0}}),
       .q    (s2_word_q),
       .err  (reg_err[5])
   );

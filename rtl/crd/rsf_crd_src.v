@@ -417,6 +417,8 @@ module rsf_crd_src (
   assign s1_check = s1_q[ReqStageW-1] && (s1_q[ReqStageW-2-:3] != OpInit) &&
                     !(scan_active && scan_init);
 
+  // The word is zeroed when it is not checked because words not yet written
+  // by the scan after reset read as X and would load it into the parity.
   rsf_preg #(
       .WIDTH(WordW)
   ) u_word (
@@ -424,7 +426,7 @@ module rsf_crd_src (
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (ram_fixed[WordW-1:0]),
+      .d    (s1_check ? ram_fixed[WordW-1:0] : {WordW{1'b0}}),
       .q    (s2_word_q),
       .err  (reg_err[5])
   );
