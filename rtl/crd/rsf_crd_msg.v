@@ -392,13 +392,15 @@ module rsf_crd_msg (
       .err  (reg_err[4])
   );
 
-  // peer masks of every accepted cell
-  assign upd_d = {
-    rx_accept,
+  // Peer masks of every accepted cell. Source and masks are zeroed between
+  // cells because the idle receive fields are unknown and would load X into
+  // the parity.
+  assign upd_d = rx_accept ? {
+    1'b1,
     spr_ctl_rx_src,
     rx_restart_bit ? 4'hF : spr_ctl_rx_payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES],
     rx_restart_bit ? 4'hF : spr_ctl_rx_payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]
-  };
+  } : {(1 + RSF_EP_W + 2 * RSF_NUM_PLANES){1'b0}};
 
   rsf_preg #(
       .WIDTH(1 + RSF_EP_W + 2 * RSF_NUM_PLANES)
