@@ -318,10 +318,12 @@ module rsf_rob_wpipe (
     end
   end
 
+  // Scans and frees carry no sequence, and it is zeroed for them because an
+  // idle arrival sequence is unknown and reaches the stage-3 parity.
   assign issue_arg = {
     arr_ts,
     issue_free ? free_epoch : sync_epoch,
-    issue_sync ? sync_seq : issue_skip ? hint_exp_q : arr_seq
+    issue_sync ? sync_seq : issue_skip ? hint_exp_q : issue_arr ? arr_seq : {RSF_SEQ_W{1'b0}}
   };
 
   rsf_rr_arb #(
