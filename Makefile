@@ -96,6 +96,7 @@ GLS_MODELS = $(SG13_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
              $(SG13_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
              $(SG13_REF)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
              $(SG13_REF)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+             $(SG13_REF)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_ideal.v \
              $(foreach macro,$(RSF_MACROS),$(SG13_REF)/sg13g2_sram/verilog/$(macro).v)
 
 # Icarus reports every specify path of the cell models it skips, so those
