@@ -320,10 +320,12 @@ module rsf_rob_wpipe (
     end
   end
 
+  // Scans and frees carry no sequence, and it is zeroed for them because an
+  // idle arrival sequence is unknown and reaches the stage-3 parity.
   assign issue_arg = {
     arr_ts,
     issue_free ? free_epoch : sync_epoch,
-    issue_sync ? sync_seq : issue_skip ? hint_exp_q : arr_seq
+    issue_sync ? sync_seq : issue_skip ? hint_exp_q : issue_arr ? arr_seq : {RSF_SEQ_W{1'b0}}
   };
 
   rsf_rr_arb #(
@@ -786,7 +788,9 @@ module rsf_rob_wpipe (
     new_st[RowLo+:RSF_WINDOW]  = new_row;
   end
 
-  // Stage 3, write back and results
+  // Stage 3, write back and results. The window fields are zeroed without a
+  // valid stage 2 because they are unknown after reset and would load X
+  // into the parity.
   rsf_preg #(
       .WIDTH(1 + 3 + RSF_WIN_W + RSF_SEQ_W + 3 + RSF_SEQ_W + 4 + 6 + 10 + 1)
   ) u_s3 (
@@ -796,11 +800,8 @@ module rsf_rob_wpipe (
       .en(1'b1),
       .d({
         s2_valid,
-        s2_kind,
-        s2_win,
-        out_seq,
-        new_st[EpochLo+:3],
-        freed_n,
+        s2_valid ? {s2_kind, s2_win, out_seq, new_st[EpochLo+:3], freed_n} :
+            {(3 + RSF_WIN_W + RSF_SEQ_W + 3 + RSF_SEQ_W){1'b0}},
         arr_result & {4{s2_valid}},
         release_cell & s2_valid,
         skip & s2_valid,
