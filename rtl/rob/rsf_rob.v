@@ -199,6 +199,7 @@ module rsf_rob (
   reg  [           RSF_PLANE_W-1:0] enq_plane_q;
   wire                              enq_valid_q;
   wire                              sched_full_drop;
+  wire                              rel_event;
   wire                              rel_valid;
   wire [            RSF_ROB_AW-1:0] rel_addr;
   wire [           RSF_PLANE_W-1:0] rel_plane_unused;
@@ -544,7 +545,7 @@ module rsf_rob (
       .enq_plane     (enq_plane_q),
       .enq_addr      (enq_addr_q),
       .enq_rel       (enq_rel_q),
-      .rel_valid     (rel_valid),
+      .rel_valid     (rel_event),
       .rel_addr      (rel_addr),
       .rel_plane     (rel_plane_unused),
       .rel_drop      (rel_drop),
@@ -557,6 +558,10 @@ module rsf_rob (
       .sm_latent     (sm_latent),
       .sm_tv_req     (sm_tv_req)
   );
+
+  // rsf_rob_rel raises its valid for a dropped head too. Such a cell is
+  // only freed, because presenting it would put it on m_axis late.
+  assign rel_valid = rel_event & ~rel_drop;
 
   // Cell write, a scheduled read of this cycle goes first
   assign w_new  = (s3_arr & s3_accept) | (rel_arr_valid & arr_ok);
