@@ -17,6 +17,7 @@ module tb_top_sched_exact_256;
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 400_000;
     tb_top.env.delay = 256;
+    tb_top.env.load_value = 48'h0012_00FF_A000;
     tb_top.env.skew_planes(20);
     for (int e = 0; e < TB_NUM_EP; e++)
     for (int p = 0; p < TB_NUM_PLANES; p++)
