@@ -22,6 +22,7 @@ module tb_sched_env;
   rsf_sched_calendar wanted[TB_NUM_EP];
 
   int held_beats;
+  bit [1:0] credit_taken[TB_NUM_EP];
   bit pulse_before;
   bit [TB_NUM_EP-1:0] swap_pending;
 
@@ -66,10 +67,15 @@ module tb_sched_env;
     end
   end
 
-  // A scheduled beat is never held on s_axis once its class has been scheduled for a while
+  // A scheduled beat is never held on s_axis once its class has been scheduled for a while. The
+  // port may still stall for a credit beat among the last two taken, which ingress can hold.
   function automatic void check_ingress(int ep, longint now);
     int cls = tb_top.h.s_axis_tuser[ep];
+    if (tb_top.h.s_axis_tvalid[ep] && tb_top.h.s_axis_tready[ep] === 1'b1)
+      credit_taken[ep] = {credit_taken[ep][0],
+                          tb_top.h.model.class_mode(ep, cls, now) != RSF_MODE_SCHED};
     if (!tb_top.h.s_axis_tvalid[ep] || tb_top.h.s_axis_tready[ep] === 1'b1) return;
+    if (credit_taken[ep] != 0) return;
     if (tb_top.h.model.class_mode(ep, cls, now) != RSF_MODE_SCHED ||
         tb_top.h.model.class_mode(ep, cls, now - 4_096) != RSF_MODE_SCHED)
       return;
