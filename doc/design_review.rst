@@ -47,21 +47,21 @@ described in the test plan under that name.
      - requirement missed
      - A scheduled cell that cannot start on time is dropped and counted.
        Later cells keep their cycles.
-     - planned: ``sched_host_backpressure``
+     - ``top_sched_backpressure``, ``rsm_sched``
    * - 5
      - Scheduled beats cut into a packet of the same source on the same
        ``tid``, and the host closed the packet early.
      - data corruption
      - ``tid`` is the source and ``tdest`` the class, so each (source,
        class) is its own stream.
-     - planned: ``sched_tid_streams``
+     - ``top_sched_interleave`` with the per-stream AXI4-Stream checker
    * - 6
      - A scheduled VOQ that could not drain reached its cap and held
        ``s_axis_tready`` low for every class.
      - hang
      - Scheduled packets are dropped at ``tlast`` at the cap or while
        unlocked, and never hold the port.
-     - ``top_sched_plane_loss``, planned: ``sched_plane_down``
+     - ``top_sched_plane_loss``, ``top_sched_unlocked``
    * - 7
      - Link credits were never re-established after a plane died, so it
        could never return.
@@ -74,12 +74,13 @@ described in the test plan under that name.
        the D range.
      - requirement limit
      - Partition up to 384 cells and a stated admissible load.
-     - planned: ``sched_exact_release``, ``sched_over_partition``
+     - ``top_sched_exact_256``, ``top_sched_exact_4096``,
+       ``top_sched_overload``, ``rob_rel``
    * - 9
      - One off-grid pulse cleared the lock and stopped scheduled traffic.
      - requirement missed
      - Realignment keeps the lock and raises an interrupt.
-     - ``top_regs``, planned: ``cal_pulse_step``, ``cal_pulse_missing``
+     - ``top_regs``, ``top_sched_pulse``, ``cal_grid``
    * - 10
      - Two budget figures were off (cell buffer port load, control overhead).
      - figure wrong
@@ -92,14 +93,14 @@ described in the test plan under that name.
      - availability
      - A pulse within one cycle of the boundary is on the grid. A larger step
        reloads every release countdown.
-     - ``top_regs``, planned: ``cal_pulse_jitter``, ``cal_pulse_step``
+     - ``top_regs``, ``cal_grid``, ``rob_rel``
    * - 12
      - 33 idle flows kept their rounded-up completion grants, 99 of 128 cells,
        and a 32-cell packet from another source could never be granted.
      - hang
      - Idle credit reclaim by resync, with the sync deferred until ``freed``
        reaches ``next_seq``.
-     - planned: ``crd_idle_reclaim``, ``crd_deferred_sync``
+     - ``crd_idle_reclaim``
    * - 13
      - A class changed from credit to scheduled while credit cells of the
        same source waited at the destination. The scheduled cell joined or
@@ -107,7 +108,7 @@ described in the test plan under that name.
      - data corruption
      - A VOQ changing mode is held until the old mode's cells have left the
        destination.
-     - planned: ``sched_mode_change``
+     - ``top_sched_mode``
    * - 14
      - One endpoint lost its link to plane 0 and its peers kept spraying a
        quarter of their cells into it.
