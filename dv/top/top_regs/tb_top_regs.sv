@@ -62,6 +62,9 @@ module tb_top_regs;
 
     enabled = (1 << RSF_INT_LOCKED) | (1 << RSF_INT_PULSE_OFFGRID);
 
+    // The harness builds its objects in its own initial block
+    wait (tb_top.h.apb[1] != null);
+
     // Read in the first cycle out of reset
     first = new;
     first.addr = RSF_REG_ID;
