@@ -529,6 +529,13 @@ at the start of the period and every 256 cycles after. During the quiet
 period it sends no data, request or grant, and it drops every received data
 and control cell except announcements.
 
+Announcements need an active plane, and after reset a plane is up only once
+four of its own keepalives have come back, which can take longer than
+``QUIET``. The quiet period therefore counts only the cycles in which at
+least one plane is active. For example, when the first plane comes up 1,100
+cycles after enable, the endpoint leaves its quiet period about 2,124 cycles
+after enable with the default ``QUIET``.
+
 An endpoint that receives an announcement accepts its control sequence as the
 newest from that peer, marks every window from the peer unsynced (dropping
 what they hold), marks every flow toward it unsynced with its epoch advanced,

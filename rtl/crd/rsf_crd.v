@@ -249,7 +249,10 @@ module rsf_crd (
           state_d = StDisabled;
         end else if (quiet_q == {RSF_TMO_W{1'b0}}) begin
           state_d = StRun;
-        end else begin
+        end else if (spr_plane_active != {RSF_NUM_PLANES{1'b0}}) begin
+          // Count only while some plane is active, because announcements
+          // need one and after reset no plane is up for several keepalive
+          // periods.
           quiet_d = quiet_q - 1'b1;
         end
       end
