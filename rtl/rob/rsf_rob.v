@@ -966,7 +966,10 @@ module rsf_rob (
         end
       end
       RSF_FSM_S2: begin
-        flush_push = ~s4_valid_q & ~queue_full;
+        // The budget keeps one descriptor for a flush, but the flush of an
+        // earlier sync can still wait there while rsm is stalled, so we
+        // also wait for a free descriptor.
+        flush_push = ~s4_valid_q & ~queue_full & (committed <= DescBudget);
         if (flush_push) begin
           flush_state_d = RSF_FSM_S0;
         end
