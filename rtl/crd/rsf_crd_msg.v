@@ -183,6 +183,7 @@ module rsf_crd_msg (
   // Transmit
   wire [         2*RSF_NUM_PLANES-1:0] masks_q;
   wire                                 masks_moved;
+  wire                                 was_quiet_q;
   wire [               RSF_NUM_EP-1:0] pend_q;
   reg  [               RSF_NUM_EP-1:0] pend_d;
   wire [          GapW*RSF_NUM_EP-1:0] gap_q;
@@ -502,14 +503,14 @@ module rsf_crd_msg (
 
   // a change of our own masks is announced to every peer
   rsf_preg #(
-      .WIDTH(2 * RSF_NUM_PLANES)
+      .WIDTH(2 * RSF_NUM_PLANES + 1)
   ) u_masks (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({spr_plane_rx_mask, spr_plane_active}),
-      .q    (masks_q),
+      .d    ({quiet, spr_plane_rx_mask, spr_plane_active}),
+      .q    ({was_quiet_q, masks_q}),
       .err  (reg_err[9])
   );
 
@@ -527,8 +528,10 @@ module rsf_crd_msg (
         gap_d[k*GapW+:GapW] = gap_q[k*GapW+:GapW] + 1'b1;
       end
       // During the quiet period only the announcement rounds queue a cell.
+      // Its end queues one to every peer, so the first sync requests do not
+      // wait for the refresh.
       if (quiet ? (round_start && spr_plane_active[round_plane]) :
-                  (run && (refresh_tick || masks_moved))) begin
+                  (run && (refresh_tick || masks_moved || was_quiet_q))) begin
         pend_d[k] = 1'b1;
       end
       eligible[k] = pend_q[k] && (gap_q[k*GapW+:GapW] == MinGap);
