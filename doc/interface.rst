@@ -462,8 +462,8 @@ A control cell to a peer is queued when a completion grant is made, when 8 or
 more cells have been granted to one of its windows since the last cell was
 queued for it, when a source's head packet becomes stuck or its backlog
 leaves zero, when a sync, resync or reclaim is applied, when this endpoint's
-receive or transmit mask changes, and at least once per ``REFRESH`` cycles
-for every enabled peer. Control cells to one peer are at least 32 cycles apart and
+receive or transmit mask changes, when the quiet period ends, and at least
+once per ``REFRESH`` cycles for every enabled peer. Control cells to one peer are at least 32 cycles apart and
 rotate over the planes in both endpoints' receive masks, one plane after
 another.
 
