@@ -462,8 +462,8 @@ A control cell to a peer is queued when a completion grant is made, when 8 or
 more cells have been granted to one of its windows since the last cell was
 queued for it, when a source's head packet becomes stuck or its backlog
 leaves zero, when a sync, resync or reclaim is applied, when this endpoint's
-receive or transmit mask changes, and at least once per ``REFRESH`` cycles
-for every enabled peer. Control cells to one peer are at least 32 cycles apart and
+receive or transmit mask changes, when the quiet period ends, and at least
+once per ``REFRESH`` cycles for every enabled peer. Control cells to one peer are at least 32 cycles apart and
 rotate over the planes in both endpoints' receive masks, one plane after
 another.
 
@@ -528,6 +528,13 @@ period. It sends keepalives, and to each enabled peer a restart announcement
 at the start of the period and every 256 cycles after. During the quiet
 period it sends no data, request or grant, and it drops every received data
 and control cell except announcements.
+
+Announcements need an active plane, and after reset a plane is up only once
+four of its own keepalives have come back, which can take longer than
+``QUIET``. The quiet period therefore counts only the cycles in which at
+least one plane is active. For example, when the first plane comes up 1,100
+cycles after enable, the endpoint leaves its quiet period about 2,124 cycles
+after enable with the default ``QUIET``.
 
 An endpoint that receives an announcement accepts its control sequence as the
 newest from that peer, marks every window from the peer unsynced (dropping
