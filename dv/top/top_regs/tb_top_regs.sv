@@ -65,6 +65,8 @@ module tb_top_regs;
     // Read in the first cycle out of reset
     first = new;
     first.addr = RSF_REG_ID;
+    // The harness builds its agents in its own time-zero initial block
+    wait (tb_top.h.apb[1] != null);
     tb_top.h.apb[1].queue.push_back(first);
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 100_000;
