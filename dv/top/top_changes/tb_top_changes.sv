@@ -53,7 +53,10 @@ module tb_top_changes;
         for (int e = 0; e < TB_NUM_EP; e++) if (KEPT[e]) tb_top.h.model.src_refused[e][REMOVED] = 1;
       end
     join_none
-    tb_top.h.commit_all(KEPT, RSF_REG_EP_COUNT, REMOVED, RSF_REG_ACT_EP_COUNT, boundary);
+    // Own process for the commits, because their wait fork would also wait for the watcher above
+    fork
+      tb_top.h.commit_all(KEPT, RSF_REG_EP_COUNT, REMOVED, RSF_REG_ACT_EP_COUNT, boundary);
+    join
 
     // The removed endpoint still counts four and spends the credit it holds
     for (int e = 0; e < TB_NUM_EP; e++)
@@ -89,9 +92,11 @@ module tb_top_changes;
       flushed_most = 0;
       for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
         automatic int flow = rsf_flow(e, REMOVED, c);
+        // ING_FLUSH counts cells
         foreach (tb_top.h.model.pending[flow][i]) begin
-          flushed_most++;
-          if (tb_top.h.model.pending[flow][i].pkt_no > tb_top.h.model.last_pkt[flow]) flushed_least++;
+          automatic rsf_packet packet = tb_top.h.model.pending[flow][i];
+          flushed_most += packet.num_cells();
+          if (packet.pkt_no > tb_top.h.model.last_pkt[flow]) flushed_least += packet.num_cells();
         end
       end
       refused_least = 0;
