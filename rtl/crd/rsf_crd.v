@@ -302,6 +302,7 @@ module rsf_crd (
       .run                   (run),
       .clear                 (clear),
       .csr_class_mode        (csr_class_mode),
+      .csr_ep_count          (csr_ep_count),
       .ing_voq_upd_valid     (ing_voq_upd_valid),
       .ing_voq_upd_voq       (ing_voq_upd_voq),
       .ing_voq_upd_cells     (ing_voq_upd_cells),

@@ -13,6 +13,7 @@ module rsf_crd_src (
     run,
     clear,
     csr_class_mode,
+    csr_ep_count,
     ing_voq_upd_valid,
     ing_voq_upd_voq,
     ing_voq_upd_cells,
@@ -90,6 +91,7 @@ module rsf_crd_src (
   input wire run;
   input wire clear;
   input wire [RSF_NUM_CLASSES*RSF_MODE_W-1:0] csr_class_mode;
+  input wire [RSF_EPCNT_W-1:0] csr_ep_count;
   input wire ing_voq_upd_valid;
   input wire [RSF_VOQ_W-1:0] ing_voq_upd_voq;
   input wire [RSF_VOQ_CNT_W-1:0] ing_voq_upd_cells;
@@ -254,6 +256,19 @@ module rsf_crd_src (
 
   genvar c;
   genvar v;
+
+  // A destination cut off by a smaller endpoint count gets no go, because
+  // rsf_ing is flushing its queues one cell at a time and a go would start
+  // a packet in the middle.
+  wire [RSF_NUM_VOQ-1:0] voq_removed;
+
+  generate
+    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_removed
+      localparam integer Dest = v / RSF_NUM_CLASSES;
+      localparam [RSF_EPCNT_W-1:0] DestIndex = Dest[RSF_EPCNT_W-1:0];
+      assign voq_removed[v] = DestIndex >= csr_ep_count;
+    end
+  endgenerate
 
   // VOQ updates wait here while a go or the scan after reset holds the
   // pipeline. Sixteen entries cover that scan at one packet per 4 cycles.
@@ -527,7 +542,7 @@ module rsf_crd_src (
       end
       OpGo: begin
         go_ok = run && s2_credit && cur_synced && fresh && (cur_head_len != {RSF_SIZE_W{1'b0}}) &&
-                !cur_head_sched && covers;
+                !cur_head_sched && covers && !voq_removed[s2_idx];
         if (go_ok) begin
           s2_new[NextLo+:RSF_SEQ_W] = cur_next + {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, cur_head_len};
           fresh_n = 1'b0;
@@ -698,8 +713,8 @@ module rsf_crd_src (
       assign elig_d[v] = (s3_valid_q && (s3_idx == v[RSF_VOQ_W-1:0])) ?
           (run && s3_credit && s3_word[SyncedBit] && s3_fresh && !s3_word[HeadSchedBit] &&
            (s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && s3_covers &&
-           ing_voq_nonempty[v]) :
-          (elig_q[v] && run && ing_voq_nonempty[v]);
+           ing_voq_nonempty[v] && !voq_removed[v]) :
+          (elig_q[v] && run && ing_voq_nonempty[v] && !voq_removed[v]);
     end
   endgenerate
 
