@@ -30,10 +30,9 @@ module rsf_rob_tab #(
   localparam integer Slices = (RawW + SliceW - 1) / SliceW;
   localparam integer StoreW = Slices * SliceW;
 
-  // The wrapper maps only 2048 x 32 onto macros, so each slice is that size
-  // and the table uses its first 64 words.
-  localparam integer SliceDepth = 2048;
-  localparam integer SliceAw = 11;
+  // Slices are 32 bits wide so that each one maps onto a 64 x 32 macro
+  localparam integer SliceDepth = DEPTH;
+  localparam integer SliceAw = ADDR_W;
 
   wire [   PadW-1:0] write_pad;
   wire [Words*8-1:0] write_check;
@@ -124,12 +123,12 @@ module rsf_rob_tab #(
           .rst_n  (rst_n),
           .a_en   (read_en),
           .a_we   (1'b0),
-          .a_addr ({{(SliceAw - ADDR_W) {1'b0}}, read_addr}),
+          .a_addr (read_addr),
           .a_wdata({SliceW{1'b0}}),
           .a_rdata(read_raw[k*SliceW+:SliceW]),
           .b_en   (write_en),
           .b_we   (1'b1),
-          .b_addr ({{(SliceAw - ADDR_W) {1'b0}}, write_addr}),
+          .b_addr (write_addr),
           .b_wdata(write_raw[k*SliceW+:SliceW]),
           .b_rdata(write_port_rdata)
       );
