@@ -88,6 +88,9 @@ module tb_top_ram_fault;
   // A faulted endpoint is gone for the rest of the run
   function automatic void retire(int ep);
     tb_top.h.model.ep_dead[ep] = 1;
+    // Its host keeps what was never accepted, which would hold off quiescence
+    tb_top.h.drv[ep].queue.delete();
+    tb_top.h.drv[ep].endpoint_reset();
     foreach (tb_top.h.model.pending[f])
     foreach (tb_top.h.model.pending[f][i]) begin
       rsf_packet p = tb_top.h.model.pending[f][i];
