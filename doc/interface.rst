@@ -1053,9 +1053,13 @@ Faults
 ======
 
 Every unit reports seven checker classes: parity, FSM, test vector, release
-compare, ECC corrected, ECC uncorrectable and CRC. Parity, FSM, test vector
-and release compare raise ``fault`` no later than 2 cycles after the event.
-The other classes are counted and can raise ``irq`` but are not faults.
+compare, ECC corrected, ECC uncorrectable and CRC. Parity, FSM, test vector,
+release compare and ECC uncorrectable raise ``fault`` no later than 2 cycles
+after the event. For a RAM word the 2 cycles count from the word leaving the
+macro. ECC uncorrectable is only raised for RAMs that hold pointers, sequence
+numbers or window state, because an uncorrectable cell payload is a counted
+packet drop instead. The other classes are counted and can raise ``irq`` but
+are not faults.
 ``FAULT_STATUS`` keeps one sticky bit per unit and class, bit ``7 * unit +
 class`` with units in the order ing, spr, crd, cal, rob, rsm, sm, csr. When
 ``CTRL.FAIL_SILENT`` is set and ``fault`` rises, ``s_axis_tready``,
