@@ -88,9 +88,12 @@ module tb_top_ram_fault;
   // A faulted endpoint is gone for the rest of the run
   function automatic void retire(int ep);
     tb_top.h.model.ep_dead[ep] = 1;
-    // Its host keeps what was never accepted, which would hold off quiescence
+    // Its host gives up what was never accepted, which would hold off quiescence. A beat
+    // already on s_axis keeps tvalid, because the handshake rules forbid taking it back and
+    // the silent port never raises tready again.
     tb_top.h.drv[ep].queue.delete();
-    tb_top.h.drv[ep].endpoint_reset();
+    if (tb_top.h.drv[ep].current != null) tb_top.h.model.aborted(tb_top.h.drv[ep].current);
+    tb_top.h.drv[ep].current = null;
     foreach (tb_top.h.model.pending[f])
     foreach (tb_top.h.model.pending[f][i]) begin
       rsf_packet p = tb_top.h.model.pending[f][i];
@@ -163,6 +166,7 @@ module tb_top_ram_fault;
       end
     end
     tb_top.h.wait_quiescent(300_000, 2 * tb_top.h.cfg.refresh + 512);
+
     tb_top.h.final_checks(1, 0);
     tb_top.h.finish("top_ram_fault");
   end
