@@ -167,6 +167,10 @@ module tb_top_ram_fault;
     end
     tb_top.h.wait_quiescent(300_000, 2 * tb_top.h.cfg.refresh + 512);
 
+    // Credit packets leave reassembly whole or not at all, so the host must never see one cut short
+    if (tb_top.h.sb.aborted_packets != 0)
+      tb_top.h.sb.error($sformatf("%0d credit packets were partly delivered and then aborted",
+                                  tb_top.h.sb.aborted_packets));
     tb_top.h.final_checks(1, 0);
     tb_top.h.finish("top_ram_fault");
   end
