@@ -966,7 +966,9 @@ module rsf_rob (
         end
       end
       RSF_FSM_S2: begin
-        flush_push = ~s4_valid_q & ~queue_full;
+        // The flush takes the descriptor kept free for it, and a second sync
+        // waits here until the host drains the first one.
+        flush_push = ~s4_valid_q & ~queue_full & (committed <= DescBudget);
         if (flush_push) begin
           flush_state_d = RSF_FSM_S0;
         end
