@@ -378,10 +378,7 @@ Resequencer
 
 rsf_rob keeps the state of its 64 windows (one per source and class) in
 tables and serves them with one pipeline that handles one window per cycle.
-A credit cell waits in the input stage while its window decides on it. A
-skid register for one more cell sits in front of it, so ``rob_rx_ready``
-comes from a flop and a cell can be taken while the stage is still busy.
-Both count as the input stage in what follows. An
+A credit cell waits in the input stage while its window decides on it. An
 accepted cell is written to the resequencing memory and the metadata RAM at
 an address from the free map, and its address goes into the reorder table at
 ``window * 64 + seq mod 64``. Releases, gap skips and the end of a sync flush

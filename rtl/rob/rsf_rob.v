@@ -132,14 +132,6 @@ module rsf_rob (
   reg  [         RSF_CELL_BITS-1:0] x0_data;
   reg  [           RSF_PLANE_W-1:0] x0_plane;
   wire                              rx_take;
-  wire                              skid_valid;
-  reg  [          RSF_HDR_BITS-1:0] skid_hdr;
-  reg  [         RSF_CELL_BITS-1:0] skid_data;
-  reg  [           RSF_PLANE_W-1:0] skid_plane;
-  wire                              skid_arr;
-  wire [             RSF_WIN_W-1:0] skid_win;
-  wire                              x0_free;
-  wire                              x0_load;
   wire                              x0_done;
   wire [             RSF_WIN_W-1:0] x0_win;
   wire [             RSF_SEQ_W-1:0] x0_seq;
@@ -372,26 +364,14 @@ module rsf_rob (
   endfunction
 
   // Input stage
-  // rob_rx_ready comes from the skid flop alone to keep the stage 3 result
-  // off the rsf_spr receive path. A cell taken while x0 is busy waits in the skid.
   assign rx_take      = spr_rx_valid & rob_rx_ready;
-  assign rob_rx_ready = csr_enable & ~skid_valid;
-  assign x0_free      = ~x0_valid | x0_done;
-  assign x0_load      = x0_free & (skid_valid | rx_take);
+  assign rob_rx_ready = csr_enable & (~x0_valid | x0_done);
 
   always @(posedge clk) begin
-    if (rx_take & ~x0_free) begin
-      skid_hdr   <= spr_rx_hdr;
-      skid_data  <= spr_rx_data;
-      skid_plane <= spr_rx_plane;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x0_load) begin
-      x0_hdr   <= skid_valid ? skid_hdr : spr_rx_hdr;
-      x0_data  <= skid_valid ? skid_data : spr_rx_data;
-      x0_plane <= skid_valid ? skid_plane : spr_rx_plane;
+    if (rx_take) begin
+      x0_hdr   <= spr_rx_hdr;
+      x0_data  <= spr_rx_data;
+      x0_plane <= spr_rx_plane;
     end
   end
 
@@ -399,9 +379,6 @@ module rsf_rob (
   assign x0_seq = x0_hdr[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO];
   assign x0_ts = x0_hdr[RSF_HDR_TS_HI:RSF_HDR_TS_LO];
   assign x0_sched = x0_hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_SCHED;
-
-  assign skid_arr = skid_valid & (skid_hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] != RSF_KIND_SCHED);
-  assign skid_win = skid_hdr[RSF_HDR_SRC_HI:RSF_HDR_CLASS_LO];
 
   // A cell of a window under sync waits until the flush has read the old entries
   assign x0_blocked = sync_active_q & (sync_win_q == x0_win);
@@ -414,18 +391,17 @@ module rsf_rob (
                       sched_full_drop;
 
   rsf_preg #(
-      .WIDTH(3)
+      .WIDTH(2)
   ) u_x0 (
       .clk(clk),
       .rst_n(rst_n),
       .lat(sm_latent),
       .en(1'b1),
       .d({
-        (skid_valid | rx_take) & ~x0_free,
-        x0_load | (x0_valid & ~x0_done),
-        ~x0_load & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result))))
+        rx_take | (x0_valid & ~x0_done),
+        ~rx_take & ~x0_done & (arr_take | (x0_issued & ~(s3_arr & ~(|s3_arr_result))))
       }),
-      .q({skid_valid, x0_valid, x0_issued}),
+      .q({x0_valid, x0_issued}),
       .err(in_err)
   );
 
@@ -488,8 +464,6 @@ module rsf_rob (
       .block_win           (sync_win_q),
       .hold_valid          (x0_valid & ~x0_sched),
       .hold_win            (x0_win),
-      .hold_next_valid     (skid_arr),
-      .hold_next_win       (skid_win),
       .w_pending           (w_pending_q),
       .w_win               (x0_win),
       .w_offset            (x0_seq[OffsetW-1:0]),

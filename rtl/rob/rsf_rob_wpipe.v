@@ -34,8 +34,6 @@ module rsf_rob_wpipe (
     input  wire [ 5:0] block_win,
     input  wire        hold_valid,
     input  wire [ 5:0] hold_win,
-    input  wire        hold_next_valid,
-    input  wire [ 5:0] hold_next_win,
     input  wire        w_pending,
     input  wire [ 5:0] w_win,
     input  wire [ 5:0] w_offset,
@@ -634,8 +632,7 @@ module rsf_rob_wpipe (
   assign timed_out = waiting_q && (elapsed >= csr_gap_timeout);
 
   // A cell of this window already taken in may fill the gap, so it is not skipped
-  assign skip_hold = (hold_valid && hold_win == s2_win) ||
-                     (hold_next_valid && hold_next_win == s2_win);
+  assign skip_hold = hold_valid && hold_win == s2_win;
 
   // The plane-order question is asked one cycle after the scan step, and a
   // lost gap comes back as a skip request, which keeps the stamp compares
