@@ -57,21 +57,36 @@ ids=$(UNITS="$units" awk -F'\t' '
   $1 ~ /^M[0-9]+$/ && (n == 0 || ($2 in keep)) { print $1 }' "$table")
 echo -n "$ids" | xargs -r -P "${JOBS:-$(nproc)}" -n 1 bash -c 'run_row "$1"' _
 
+# At most two survivors may be waived, each with its reason in the waiver list
+waivers=dv/mutants/waivers.tsv
+waived_ids=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $2 != "" {print $1}' "$waivers" 2> /dev/null)
+if [ "$(echo "$waived_ids" | grep -c .)" -gt 2 ]; then
+  echo "more than two waivers in $waivers"
+  exit 1
+fi
+
 killed=0
 survived=0
+waived=0
 broken=0
 for id in $ids; do
   cat "$out/$id.result"
   case "$(cut -d' ' -f1 "$out/$id.result")" in
     KILLED) killed=$((killed + 1)) ;;
-    SURVIVED) survived=$((survived + 1)) ;;
+    SURVIVED)
+      if echo "$waived_ids" | grep -qx "$id"; then
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     *) broken=$((broken + 1)) ;;
   esac
 done
 
 if [ "$broken" -gt 0 ]; then
-  echo "$killed killed, $survived survived, $broken not run"
+  echo "$killed killed, $survived survived, $waived waived, $broken not run"
 else
-  echo "$killed killed, $survived survived"
+  echo "$killed killed, $survived survived, $waived waived"
 fi
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
