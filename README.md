@@ -7,21 +7,22 @@ cells, queued in 64 virtual output queues and sprayed over the planes that are
 up. The destination restores the order per flow, reassembles the packets and
 delivers them on its own AXI4-Stream port. Guaranteed-credit and best-effort
 classes are lossless, because a source sends only what the destination has
-granted.
+granted. A class in scheduled mode is sent in calendar slots and its cells
+leave the destination exactly D cycles after they were stamped.
 
 ```
-             +---------+  peek/pop  +-----------------------------+  4 x 32 bit
+             +---------+    pop     +-----------------------------+  4 x 32 bit
  s_axis ---->| rsf_ing |<-----------|           rsf_spr           |----> plane TX
-             |  VOQs   |----------->| spray, headers, link credit |<---- TX credit
-             +---------+   cells    |  keepalive, plane health    |<---- plane RX
-                  | VOQ status      +-----------------------------+----> RX credit
-                  v                   ^ control  | slot    | data cells
-             +---------+  elig, seq   |  cells   | entries v
+             |  VOQs   |----------->| spray, slots, headers, link |<---- TX credit
+             +---------+   cells    | credit, keepalive, health   |<---- plane RX
+                  | VOQ updates     +-----------------------------+----> RX credit
+                  v                   ^ go, control  | slot    | cells, stamps
+             +---------+              |  cells       | entries v
              | rsf_crd |--------------+     +---------+  +---------+
-             | req/gnt |<---- freed --------| rsf_rob |->| rsf_rsm |--> m_axis
-             |  DRR    |---- limits ------->| reorder |<-| reasm,  |
-             +---------+                    +---------+  | output  |
-                            +---------+                  +---------+
+             | tables, |<-- frees, acks ----| rsf_rob |->| rsf_rsm |--> m_axis
+             | DRR     |--- window upd ---->| tables, |->| reasm,  |
+             +---------+    and syncs       | release |  | cut-in  |
+                            +---------+     +---------+  +---------+
                             | rsf_cal | time, slots, calendar
                             +---------+
    apb <--> rsf_csr (config, shadow copies, counters, irq)
@@ -39,29 +40,39 @@ What is built and runs at the top level today:
 
 - Host ingress with packet checks (runt, giant, `tkeep`, destination), each
   dropping the whole packet with its own counter, a 2,048-cell buffer and a
-  link RAM under SECDED, 64 VOQs and credit-class backpressure.
+  link RAM under SECDED, and 64 VOQs whose state sits in a table served by
+  one pipeline. Credit classes get backpressure. Scheduled packets never hold
+  the port and are dropped at `tlast` when their VOQ is full or the endpoint
+  is not locked. VOQs of a lost peer or of a destination removed by an
+  endpoint-count change are flushed and the cells counted.
 - Spraying of one credit packet at a time over the active planes,
-  guaranteed-credit before best-effort, with per-flow sequence numbers, header
-  CRC-8, control cells with CRC-16 and per-peer control sequence numbers.
+  guaranteed-credit before best-effort, started only on a go from the credit
+  unit, which charges the whole packet in the same pass. Scheduled cells go
+  in their own calendar slot and plane with their own sequence numbers.
 - Four plane links with link credits, keepalives, the up/down state of every
-  plane and the link restart rule. Data goes only on planes that work at both
-  ends, from the receive masks carried in control cells.
-- The credit protocol for both roles: absolute requests and grants, refresh,
-  sync epochs, restart announcements, completion and extra grants under the
-  64-cell window bound and the 36-cell completion reserve, two-tier deficit
-  round robin with token-bucket pacing, and reclaim of credit held by idle
-  flows.
-- The resequencer with its 512-cell memory, reorder table, presence bitmaps,
-  acceptance rule, gap timeout and freed-cell accounting, and reassembly with
-  the drop rules of the credit classes.
-- The 48-bit timebase with superframe alignment and the double-buffered
-  calendar RAM (the scheduled class that uses it is not built yet).
+  plane and the link restart rule. Control cells carry the sender's receive
+  and transmit masks and rotate over the planes.
+- The credit protocol for both roles on RAM tables, one pipeline per role:
+  absolute requests and grants, refresh, sync epochs, restart announcements,
+  peer loss, completion and extra grants under the 64-cell window bound and
+  the 36-cell completion reserve, two-tier deficit round robin with
+  token-bucket pacing, and reclaim of credit held by idle flows.
+- The resequencer with its window table and pipeline, the acceptance rule,
+  loss decided by plane order with the gap timeout as fallback, frees tagged
+  with the window's epoch and a draining count for cells held across a sync,
+  and reassembly with every drop rule of the credit classes.
+- The scheduled class: the double-buffered calendar with its swap at the
+  superframe boundary, release queues per plane with admission checks, the
+  duplicated diverse release compare (timebase equality and a countdown), and
+  cut-through delivery of each cell's first beat in cycle stamp + D.
 - The APB4 register block with shadow registers applied at the superframe
   boundary, drop and traffic counters, and interrupts.
 - Safety mechanisms: parity registers on all control and configuration state,
-  Hamming-distance-3 state codes, SECDED on the RAMs, checked sequence
-  comparators and timestamp adders with periodic test vectors, a latent-fault
-  input and the safety monitor with fail-silent.
+  Hamming-distance-3 state codes, SECDED on the RAMs and the state tables, a
+  fault within 2 cycles of an uncorrectable error in a RAM word that holds
+  pointers, sequence numbers or window state, checked sequence comparators and
+  timestamp adders with periodic test vectors, a latent-fault input and the
+  safety monitor with fail-silent.
 
 ## Results
 
@@ -70,18 +81,20 @@ the requirements.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints (`top_throughput`, seed 103) | 4 Gb/s | 4.52 to 4.64 Gb/s, 2,400 of 2,400 packets delivered | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints (`top_throughput`, seed 103) | 4 Gb/s | 4.75 to 4.90 Gb/s, 2,400 of 2,400 packets delivered | `make test` |
 | 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets | `make test` |
-| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 13.5% | `make test` |
-| Single-bit flips into protected flip-flops raising `fault` within 2 cycles (`top_fault_campaign`, 2,000 flips) | 99% | 100% | `make test` |
-| The same campaign with 10,000 flips | 99% | 100% (10,000 of 10,000, all within 1 cycle) | `make campaign` |
-| Checker classes seen in the fault status with the latent-fault input held (`top_latent`) | every class | parity, test vector, SECDED, CRC (FSM and release compare have no checksum generator) | `make test` |
-| Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
-| Credit protocol model | no error within 5 minutes | no error, 2,467,310 states in 199 s | `make model` |
-| Worst setup slack at the slow corner, 64 MHz, after fanout repair on a rough placement | 0 ns or better | not measured yet on the whole design | `make synth` |
-| Synthesized size | none set | 356,161 cells, 45,315 flip-flops, 25 SRAM macros | `make synth` |
-| Scheduled cells leaving at stamp + D | exact, every cell | not measured (scheduled class not built) | none |
-| Throughput back on three planes after a plane is killed | within two refresh periods | not measured | none |
+| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.1% | `make test` |
+| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,587 cells checked, worst deviation 0 cycles | `make test` |
+| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,533 cells checked, worst deviation 0 cycles | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet (`top_plane_kill`) | within 4,096 cycles (two refresh periods) | 9,791 cycles (missed) | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`) | within 4,096 cycles | 3,712 cycles | `make test` |
+| Single-bit flips into protected flip-flops raising `fault` within 2 cycles (`top_fault_campaign`, 2,000 flips) | 99% | not measured on the rebuilt units yet | `make test` |
+| Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both | `make test` |
+| Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%), primitives unchanged since that run | `make faultsim` |
+| Credit protocol model | no error within 5 minutes | no error, 2,467,310 states in 199 s, model unchanged since that run | `make model` |
+| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass, on an earlier commit of this RTL | `make gls` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 185,361 cells and 36,837 flip-flops. rsf_rob 44,118, rsf_spr 36,713, rsf_ing 35,335, rsf_rsm 28,073, rsf_crd 27,252, rsf_csr 10,253, rsf_cal 3,201, rsf_sm 412 | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -33.2 ns (220,849 cells after repair), measured on an earlier state of this RTL | `make synth` |
 
 ## Known issues
 
@@ -89,60 +102,72 @@ Each line is a missed target, a failing test or a feature not built yet, with
 its reason. Tests listed in `dv/known_failures.list` run in `make test` and
 are reported there without failing it.
 
-- Timing is not met. Without fanout repair, synthesis gave -584.9 ns of worst
-  setup slack at the slow corner. Most of it comes from unbuffered nets with
-  thousands of loads (`restart_peer` in rsf_crd, the window scan in rsf_rob,
-  the receive buffer read in rsf_spr), and the path from the rsf_crd sync
-  pulse through rsf_rob to the rsf_spr output stage crosses three units in one
-  cycle. The fixes are register stages and replicated selects in those units.
-  `make synth` now times the netlist after fanout repair, but it has not been
-  run on the whole design yet. The last whole-design synthesis of these units
-  stopped in ABC on rsf_crd.
-- The synthesized design has 356,161 cells, far above the 40,000 cells that
-  the layout flow takes whole, and rsf_crd and rsf_rob are much larger than
-  their jobs need. `make pnr` has not been run.
-- The scheduled class is not built: no calendar slots in rsf_spr, no release
-  at stamp + D in rsf_rob and rsf_rsm, and no diverse release compare.
-  Scheduled cells are dropped and counted at the destination. The
-  exact-timing target is therefore not measured, and the mode-change hold
-  from a credit class to the scheduled class is not built either.
-- Peer loss is not built, so one dead destination still blocks the host input
-  port (`top_dead_peer` fails).
-- The flush of the VOQs of a destination removed by an endpoint-count change
-  is not built (`ING_FLUSH` stays zero).
-- The gap timeout now resets to 10,240 cycles, above the worst in-flight time
-  of a credit cell, because 512 cycles skipped cells that were only queued in
-  the planes. A real loss therefore holds its window for about 10,000 cycles,
-  and the recovery target after a plane is killed (two refresh periods) is
-  not measured and is likely missed.
-- `make gls` has been run on rsf_cal and on the two-port RAM wrapper only. The
-  two-endpoint testbench passes on the RTL in Verilator, but in Icarus the RTL
-  raises an unknown `fault` a few cycles after reset, because the
-  received-cell parity register of rsf_crd_msg loads unknown source and
-  payload bits in every cycle. The whole-design gate-level run is expected to
-  fail the same way until that register loads only valid cells.
+- The size and timing budget is missed. Moving the window state of rsf_crd
+  and rsf_rob into RAM tables brought the block from 356,161 to 185,361
+  cells before fanout repair, but rsf_rob is still above 40,000 cells, the
+  block is above 150,000 cells and it has 36,837 flip-flops against 20,000
+  (rsf_spr alone has 10,197, mostly cell storage). The worst path, -33.2 ns,
+  starts in the resequencer's window pipeline and runs through the
+  combinational `rob_rx_ready` into the plane receivers of rsf_spr. A
+  registered `rob_rx_ready` was tried and taken out again, because it
+  starved scheduled releases in the unit tests. `make synth` and `make gls`
+  were last run on earlier commits of this session, not on the final one.
+  `make pnr` has not been run.
+- After a plane is killed, gaps are skipped by plane order within about
+  2,500 cycles, but on three planes the slowest endpoint runs only a few
+  percent above 4 Gb/s and dips below it, so `top_plane_kill` reads 9,791 cycles
+  against 4,096.
+- Endpoint resets: `top_ep_reset` and `top_peer_reset` keep the reset
+  endpoint silent for longer than four refresh periods while it waits for the
+  grid pulse, so its peers count it lost and flush what is queued for it,
+  which the tests expect to be delivered. Either the tests or the peer-loss
+  rule has to change.
+- `top_sync_drain` (design review row B3): the harness does not yet turn on
+  the scheduled model for it, and a second sync waits longer for its answer
+  than the 200 cycles the resequencer checker allows while rsm is stalled.
+  The same answer delay stops `top_changes` before its flush counts are
+  checked.
+- `top_ram_fault`: after an uncorrectable error in the resequencing memory,
+  the first cells of the credit packet reach `m_axis`, closed by an abort
+  beat, where the specification drops the whole packet. rsf_rsm would have to
+  check every cell of a packet before its first beat.
+- Scheduled class: every cell of both exact-timing tests leaves in its exact
+  cycle, and the swap, backpressure, interleave and unlocked tests pass, but
+  `top_sched_pulse` (a cell decided just before a realigning pulse is loaded
+  off its slot phase and goes out corrupt), `top_sched_dchange` (a stream
+  loses or reorders packets across a change of D), `top_sched_mode`,
+  `top_sched_overload` and `top_sched_plane_loss` still fail.
+- `crd_resync_mid_packet`: after a resync, a flow sends its new sync request
+  before the packet in progress has finished. `crd_peer_loss_stale_grant`:
+  the open counterexample of the protocol model, an old grant after a
+  peer-loss resync, still gives a source credit its window does not reserve.
+- The fault campaign has not been run on the rebuilt units, neither the
+  2,000 flips of `make test` nor the 10,000 of `make campaign`. The
+  injection site list was regenerated for them.
 - Flip-flops of the data path (ingress skid and assembly buffers, plane
   receive and transmit buffers, output registers) carry no parity, so a flip
-  there is not detected. The fault campaign covers the parity registers and
-  state registers only.
-- An uncorrectable error in a next pointer of the ingress link RAM loses the
-  rest of that list. It raises the uncorrectable-error status only.
-- Control cells take 13.5% of data cells at full load, above the 8 to 12.5%
-  that the architecture estimated, and most of them travel on plane 0.
-- The protocol model leaves out destination peer loss, where it found an open
-  case (a stale grant after a peer-loss resync), and also the grant scheduler's
+  there is not detected.
+- The plane links have two cells of buffer and two credits instead of four,
+  sized to the link's credit round trip. `doc/interface.rst` gives the rule.
+- The protocol model leaves out destination peer loss, the grant scheduler's
   DRR, pacing and reserve, several windows and reassembly.
-- Only the primitive library and rsf_rob have their share of deliberate test
-  bugs drawn (8 of the 30 rows). The other units follow when their own tests
-  pass.
-- Two `always` blocks in rsf_spr_sel share one integer loop variable. `make
-  elab` reports it as a multiply driven net (32 warnings on `u_spr.u_sel.v`)
-  and fails until the variable is split.
+- Deliberate test bugs: 21 rows are drawn. Those of rsf_rsm, rsf_cal and
+  rsf_csr were drawn and run, but four of their eight rows survive their unit
+  tests (M020, M021, M023, M025), so these shares stay out of CI until tests
+  catch them. Two rows of rsf_crd survive and are waived with their reasons
+  in `dv/mutants/waivers.tsv`. The rows of rsf_ing, rsf_spr and rsf_sm are
+  not drawn, because those units have no tests of their own.
+- Several RTL files are longer than the 600 lines after which the style
+  splits them (rsf_crd_dst, rsf_crd_src, rsf_crd_msg, rsf_ing, rsf_rsm).
+- `lib_ram_sp_macro` and `lib_ram_2p_macro` check the macro tilings of the
+  RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
+  in `make test-pdk`, outside CI.
 
-The last full run of `make test` gave 34 passed and 1 failed, the failure
-being `top_dead_peer`, which is listed in `dv/known_failures.list`. The last
-run of `make mutants` on the shares of the primitive library, rsf_rob and
-rsf_crd killed all 12 rows.
+The last full run of `make test` on this RTL gave 61 passed and 14 failed.
+Thirteen of the failures are the tests in `dv/known_failures.list`. The
+fourteenth was `top_fault_campaign`, whose injection site list was stale
+at that run and has been regenerated since. `make mutants` killed 15 of the
+21 rows, and the two surviving rows of rsf_crd are waived.
 
 ## Running
 
@@ -153,6 +178,7 @@ follow them. `.ci/run` installs what it needs and calls it.
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole design and on every primitive, waivers in `rtl/lint.vlt` |
+| `make test-pdk` | The macro tilings of the RAM wrappers against the PDK's SRAM models (`dv/tests_pdk.list`, needs `PDK_ROOT`, outside CI) |
 | `make test` | All tests in `dv/tests.list`, or one with `T=<name>`, on as many jobs as the machine has cores (`JOBS`, `BUILD_JOBS`); prints `N passed, N failed` |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | Murphi model of the credit protocol with rumur (outside CI) |
