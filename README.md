@@ -151,7 +151,7 @@ are reported there without failing it.
   sized to the link's credit round trip. `doc/interface.rst` gives the rule.
 - The protocol model leaves out destination peer loss, the grant scheduler's
   DRR, pacing and reserve, several windows and reassembly.
-- Deliberate test bugs: 21 rows are drawn. Those of rsf_rsm, rsf_cal and
+- Deliberate test bugs: 20 rows are in the table. Those of rsf_rsm, rsf_cal and
   rsf_csr were drawn and run, but four of their eight rows survive their unit
   tests (M020, M021, M023, M025), so these shares stay out of CI until tests
   catch them. Two rows of rsf_crd survive and are waived with their reasons
@@ -166,8 +166,9 @@ are reported there without failing it.
 The last full run of `make test` on this RTL gave 61 passed and 14 failed.
 Thirteen of the failures are the tests in `dv/known_failures.list`. The
 fourteenth was `top_fault_campaign`, whose injection site list was stale
-at that run and has been regenerated since. `make mutants` killed 15 of the
-21 rows, and the two surviving rows of rsf_crd are waived.
+at that run and has been regenerated since. The rows of `make mutants` were
+run once each on this RTL: 14 of the 20 were killed, and of the six
+survivors the two of rsf_crd are waived.
 
 ## Running
 
