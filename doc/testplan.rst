@@ -385,38 +385,39 @@ integrated.
    * - With a scheduled cell counting down, the pulse is captured one cycle
        early and one cycle late. Nothing realigns and there is no interrupt,
        drop or fault.
-     - planned: ``cal_pulse_jitter``
+     - ``cal_grid``, ``top_sched_pulse``
    * - A pulse five cycles off realigns the grid. Countdowns are reloaded,
        stepped-over cells are dropped as late, and no release compare fault
        is raised.
-     - planned: ``cal_pulse_step``
+     - ``cal_grid``, ``top_sched_pulse``
    * - A missing pulse is reported, the counters run on, and the lock stays.
-     - planned: ``cal_pulse_missing``
+     - ``cal_grid``, ``top_sched_pulse``
    * - Every scheduled cell leaves at stamp + D to the cycle, at D = 256 and
        D = 4,096 at the admissible load, under full best-effort load and with
        48 cycles of plane skew.
-     - planned: ``sched_exact_release``
+     - ``top_sched_exact_256``, ``top_sched_exact_4096``
    * - Above the admissible load, partition drops are counted and nothing is
        released late.
-     - planned: ``sched_over_partition``
+     - ``top_sched_overload``
    * - ``m_axis_tready`` low in the cycle before a due cell drops exactly that
        cell, counted and aborted, and later cells keep their cycles.
-     - planned: ``sched_host_backpressure``
+     - ``top_sched_backpressure``
    * - Mixed scheduled and best-effort traffic from one source passes the
        per-(``tid``, ``tdest``) stream checks of ``rsf_axis_sva``.
-     - planned: ``sched_tid_streams``
+     - ``top_sched_interleave``
    * - Class 1 changes from GC to scheduled with 300 credit cells waiting at
        the destination, and back again. No packet of a (source, class) stream
        is interleaved or overtaken.
-     - planned: ``sched_mode_change``
+     - ``top_sched_mode``
    * - A calendar swap while a scheduled cell is in flight. The cell leaves on
        time and the new calendar starts at the boundary.
-     - planned: ``sched_calendar_swap``
+     - ``top_sched_swap``
    * - The only plane with a scheduled flow's slots dies under mixed load.
        Credit traffic is back to 4 Gb/s within two refresh periods, and every
        lost scheduled packet is counted.
      - ``top_sched_plane_loss``
    * - The same while the endpoint is not locked.
+     - ``top_sched_unlocked``
 
    * - With scheduled cells in flight, a pulse one cycle late stays on the
        grid with no interrupt. A pulse 100 cycles early steps the timebase to
