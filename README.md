@@ -88,7 +88,7 @@ the requirements.
 | The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,533 cells checked, worst deviation 0 cycles | `make test` |
 | Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet (`top_plane_kill`) | within 4,096 cycles (two refresh periods) | 9,791 cycles (missed) | `make test` |
 | The same after one endpoint's link from a plane is killed (`top_link_kill`) | within 4,096 cycles | 3,712 cycles | `make test` |
-| Single-bit flips into protected flip-flops raising `fault` within 2 cycles (`top_fault_campaign`, 2,000 flips) | 99% | not measured on the rebuilt units yet | `make test` |
+| Single-bit flips into protected flip-flops raising `fault` within 2 cycles (`top_fault_campaign`, 2,000 flips) | 99% | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%), primitives unchanged since that run | `make faultsim` |
 | Credit protocol model | no error within 5 minutes | no error, 2,467,310 states in 199 s, model unchanged since that run | `make model` |
@@ -141,9 +141,11 @@ are reported there without failing it.
   before the packet in progress has finished. `crd_peer_loss_stale_grant`:
   the open counterexample of the protocol model, an old grant after a
   peer-loss resync, still gives a source credit its window does not reserve.
-- The fault campaign has not been run on the rebuilt units, neither the
-  2,000 flips of `make test` nor the 10,000 of `make campaign`. The
-  injection site list was regenerated for them.
+- The 10,000-flip campaign (`make campaign`) has not been run on the
+  rebuilt units. The 2,000 flips of `make test` were.
+- Two pieces of logic are repeated rather than shared: the table read,
+  SECDED check and forwarding stage of rsf_crd_src and rsf_crd_dst, and the
+  macro tiling of the two ports in rsf_ram_2p.
 - Flip-flops of the data path (ingress skid and assembly buffers, plane
   receive and transmit buffers, output registers) carry no parity, so a flip
   there is not detected.
@@ -166,7 +168,7 @@ are reported there without failing it.
 The last full run of `make test` on this RTL gave 61 passed and 14 failed.
 Thirteen of the failures are the tests in `dv/known_failures.list`. The
 fourteenth was `top_fault_campaign`, whose injection site list was stale
-at that run and has been regenerated since. The rows of `make mutants` were
+at that run. It passed when run again after the list was regenerated. The rows of `make mutants` were
 run once each on this RTL: 14 of the 20 were killed, and of the six
 survivors the two of rsf_crd are waived.
 
