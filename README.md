@@ -111,7 +111,7 @@ are reported there without failing it.
   combinational `rob_rx_ready` into the plane receivers of rsf_spr. A
   registered `rob_rx_ready` was tried and taken out again, because it
   starved scheduled releases in the unit tests. `make synth` and `make gls`
-  were last run on earlier commits of this session, not on the final one.
+  were last run on earlier commits, not on the final one.
   `make pnr` has not been run.
 - After a plane is killed, gaps are skipped by plane order within about
   2,500 cycles, but on three planes the slowest endpoint runs only a few
