@@ -8,15 +8,16 @@ PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
 MODELS := $(wildcard dv/model/*.m)
 BUILD := build
 
-.PHONY: all ci lint lint-top lint-lib test test-pdk elab audit model mutants mutants-ci synth gls pnr clean
+.PHONY: all ci lint lint-top lint-lib test test-pdk elab formal audit model mutants mutants-ci synth gls pnr clean
 
 all: ci
 
-# Lint and elab take one core each beside the tests, which size themselves
-# to every core. The deliberate faults follow once the tests are done.
+# Lint, elab and the proofs take a core or two beside the tests, which size
+# themselves to every core. The deliberate faults follow once the tests are
+# done.
 ci:
 	status=0; \
-	$(MAKE) -j3 --output-sync=target lint test elab || status=1; \
+	$(MAKE) -j4 --output-sync=target lint test elab formal || status=1; \
 	$(MAKE) mutants-ci || status=1; \
 	exit $$status
 
@@ -54,6 +55,31 @@ elab:
 	mkdir -p $(BUILD)/elab
 	timeout 1800 yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	! grep -i -B1 -A2 'multiple conflicting drivers' $(BUILD)/elab/yosys.log
+
+# formal proofs
+
+# Every .sby under dv/formal is one proof, run two at a time. Only a pass
+# counts, so a failed, unknown, timed-out or broken run fails the target.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in dv/formal"; exit 1; }
+	@$(MAKE) -k -j2 --no-print-directory --output-sync=target $(FORMAL_PROOFS:%=formal-%)
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@engine=$$(sed -n '/^\[engines\]/{n;p;q}' $<); \
+	mode=$$(sed -n 's/^mode *//p' $<); \
+	depth=$$(sed -n 's/^depth *//p' $<); \
+	span="full"; \
+	if [ "$$mode" != prove ]; then span="bounded, depth $${depth:-20}"; fi; \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1; \
+	rc=$$?; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -1); \
+	if [ $$rc -eq 124 ]; then result=TIMEOUT; fi; \
+	printf 'formal %-13s %-8s %-16s %s\n' $* "$${result:-ERROR}" "$$engine" "$$span"; \
+	[ $$rc -eq 0 ] && [ "$$result" = PASS ]
 
 # register audit, rewrites doc/register_audit.rst and fails on a flop no rule explains
 audit:
