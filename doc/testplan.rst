@@ -687,8 +687,108 @@ cycle. A failed property fails the test.
      - Zero wait states outside the calendar, active copies moving only at a
        superframe start, interrupt output, fault latency and stickiness.
    * - ``rsf_fifo_sva``, ``rsf_ram_2p_sva``, ``rsf_rr_arb_sva``
-     - FIFO order and count, no write of one address on both RAM ports,
-       one-hot grant.
+     - FIFO order and count against a queue model, no write of one address
+       on both RAM ports, one-hot grant and a held request granted within N
+       advanced grants.
+   * - ``rsf_seqcmp_chk_sva``, ``rsf_secded_sva``
+     - Modulo-4,096 order of every compare, the vector test failing only
+       under ``lat``, and a SECDED result that is a codeword at distance one
+       for a single error.
+   * - ``rsf_rob_free_formal_sva``
+     - Every offered address free, the lowest free address offered, and
+       ``double_free`` exactly after a return of a free address. Bound in
+       the rob unit tests and the top-level tests.
+   * - ``rsf_preg_sva``
+     - A single upset flagged in its cycle and a write under ``lat``
+       flagged. Loaded by ``lib_preg`` only, because the campaign and
+       several tests force register bits on purpose.
+
+Formal proofs
+=============
+
+``make formal`` runs every proof in ``dv/formal`` with SymbiYosys and is part
+of ``make ci``. A proof is a small harness that instantiates one primitive,
+drives all its inputs freely and states each property as a plain immediate
+assertion, because sby takes no implication or sequence. The same properties
+are written as concurrent SVA in the bound checkers above, so the unit and
+top-level tests check them at the sizes the block uses. The target prints
+one line per proof with its result, engine and depth. Anything but a pass
+fails it, including a timeout (``FORMAL_TIMEOUT``, 600 s per proof) and a
+missing solver. The six proofs take about two minutes on two cores.
+
+Two harnesses also assert an internal invariant through a hierarchical
+reference (the arbiter's pointer, the free map bit of the watched address),
+because without it k-induction does not close. The invariants are true of
+the design and a broken one fails the proof like any other property. Each
+proof was also run once on a copy of the RTL with a planted fault and failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 14 8 20
+
+   * - Proof
+     - Property
+     - Engine
+     - Depth
+     - Leaves out
+   * - ``fifo_order``
+     - ``rsf_fifo`` at 8 words of 3 bits against a shift-register queue
+       model. Count, ``full`` and ``empty`` agree with the model, and
+       ``rdata`` is the model's head whenever a word is held, so every
+       accepted word leaves once and in order. ``err`` stays low.
+     - abc pdr
+     - full
+     - Other depths and widths, ``lat``, a reset after the first cycle.
+   * - ``rr_arb_fair``
+     - ``rsf_rr_arb`` at 64 requesters. The grant is one-hot within the
+       requests, ``any`` and ``grant_idx`` agree with it, and a request held
+       high is granted by the 64th advanced grant at the latest.
+     - smtbmc bitwuzla
+     - full
+     - Other sizes, ``lat``. A request that drops starts its count again.
+   * - ``preg_flip``
+     - ``rsf_preg`` at 8 bits. One inverted bit of value or parity, in any
+       cycle, raises ``err`` in that cycle and until the next write. A write
+       under ``lat`` raises ``err`` until the next clean write, and ``q`` is
+       the last value written.
+     - abc pdr
+     - full
+     - Two or more flips, which parity cannot see.
+   * - ``secded_code``
+     - Hsiao (72,64) encoder and decoder for every data word with zero, one
+       or two flipped codeword bits, ``lat`` counting as a flip of check bit
+       0. A clean word passes, a single error is corrected and flagged, and a
+       double error is flagged as uncorrectable.
+     - smtbmc bitwuzla
+     - full
+     - Three or more errors, the multi-lane wrappers.
+   * - ``seqcmp_order``
+     - ``rsf_seqcmp_chk`` for every pair of 12-bit sequences with
+       ``use_valid`` high. ``diff`` is a - b modulo 4,096, ``equal`` is
+       a = b, and a is ahead of b exactly when (a - b) mod 4,096 lies in 1
+       to 2,047. The vector test never fails without ``lat`` and always
+       fails when ``lat`` is high in its cycle.
+     - abc pdr
+     - full
+     - ``rsf_tsadd_chk``, and the window acceptance in ``rsf_crd`` and
+       ``rsf_rob`` that uses the outputs.
+   * - ``rob_free_own``
+     - ``rsf_rob_free`` at 128 cells (two map words). A watched address is
+       free in the map exactly when the model says so, an offered address is
+       never in use, no free address lies below the offered one, and a
+       return of a free address raises ``double_free`` in the next cycle.
+     - smtbmc bitwuzla
+     - full
+     - The 512 cells of the block, ``lat``, a ``double_free`` without cause
+       (the simulation checker covers that direction).
+
+The 512-cell map also proves with the same harness, in about 100 s on an
+idle machine, and is left out of CI for time. Yices is not used, because on
+the 64-bit arbiter it reported a counterexample that bitwuzla, boolector,
+abc pdr and simulation of the same inputs all refute. The ingress free list
+and VOQ link lists of ``rsf_ing`` and the buffer ownership across
+``rsf_rob`` are not proved. Their state sits in RAMs sized by the block's
+constants, and no parameter cuts them to a size a solver can take.
 
 Runs outside the test list
 ==========================

@@ -11,3 +11,4 @@ dv/sva/rsf_sm_sva.sv
 dv/sva/rsf_crd_sva.sv
 dv/sva/rsf_ing_sva.sv
 dv/sva/rsf_spr_sva.sv
+dv/sva/rsf_rob_free_formal_sva.sv

@@ -15,7 +15,11 @@ module rsf_fifo_sva #(
     input logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] model_q[$];
+  logic [WIDTH-1:0] model_q     [    $];
+  logic [WIDTH-1:0] model_word  [DEPTH];
+  logic [CNT_W-1:0] model_count;
+  logic             model_push;
+  logic             model_pop;
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(push && full))
@@ -43,6 +47,31 @@ module rsf_fifo_sva #(
       pop && !empty
   )))
   else $error("rsf_fifo count step");
+
+  // Register model of the formal proof, head at index 0. It is updated with
+  // nonblocking writes, so the concurrent checks sample it like the design.
+  assign model_push = push && model_count != CNT_W'(DEPTH);
+  assign model_pop  = pop && model_count != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_count <= '0;
+    end else begin
+      if (model_pop) begin
+        for (int i = 0; i + 1 < DEPTH; i++) model_word[i] <= model_word[i+1];
+      end
+      if (model_push) model_word[model_count-CNT_W'(model_pop)] <= wdata;
+      model_count <= model_count + CNT_W'(model_push) - CNT_W'(model_pop);
+    end
+  end
+
+  a_model_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count == model_count)
+  else $error("rsf_fifo count %0d, model holds %0d", count, model_count);
+
+  a_model_head :
+  assert property (@(posedge clk) disable iff (!rst_n) empty || rdata == model_word[0])
+  else $error("rsf_fifo head %h, model head %h", rdata, model_word[0]);
 
   // order scoreboard
   always @(posedge clk or negedge rst_n) begin

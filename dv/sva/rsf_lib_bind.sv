@@ -34,7 +34,30 @@ bind rsf_rr_arb rsf_rr_arb_sva #(
     .clk      (clk),
     .rst_n    (rst_n),
     .req      (req),
+    .advance  (advance),
     .grant    (grant),
     .grant_idx(grant_idx),
     .any      (any)
+);
+
+bind rsf_seqcmp_chk rsf_seqcmp_chk_sva u_seqcmp_chk_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lat       (lat),
+    .use_valid (use_valid),
+    .a         (a),
+    .b         (b),
+    .diff      (diff),
+    .a_behind_b(a_behind_b),
+    .equal     (equal),
+    .err       (err),
+    .tv_done   (tv_done)
+);
+
+bind rsf_secded_dec rsf_secded_sva u_secded_sva (
+    .data      (data),
+    .check     (check),
+    .data_out  (data_out),
+    .err_single(err_single),
+    .err_double(err_double)
 );

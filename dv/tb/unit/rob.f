@@ -1,5 +1,6 @@
 -f rtl/lib.f
 -f dv/sva/lib_sva.f
+dv/sva/rsf_rob_free_formal_sva.sv
 dv/sva/rsf_rob_sva.sv
 rtl/rob/rsf_rob.v
 rtl/rob/rsf_rob_flush.v
