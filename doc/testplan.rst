@@ -709,12 +709,14 @@ Formal proofs
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys and is part
 of ``make ci``. A proof is a small harness that instantiates one primitive,
 drives all its inputs freely and states each property as a plain immediate
-assertion, because sby takes no implication or sequence. The same properties
-are written as concurrent SVA in the bound checkers above, so the unit and
-top-level tests check them at the sizes the block uses. The target prints
+assertion, because sby takes no implication or sequence. The same properties,
+as far as a testbench can see them, are written as SVA in the bound checkers
+above, so the unit and top-level tests check them at the sizes the block
+uses. They are concurrent assertions except in ``rsf_secded_sva``, which uses
+deferred immediate assertions because the decoder has no clock. The target prints
 one line per proof with its result, engine and depth. Anything but a pass
 fails it, including a timeout (``FORMAL_TIMEOUT``, 600 s per proof) and a
-missing solver. The six proofs take about two minutes on two cores.
+missing solver. The six proofs take about a minute on two cores.
 
 Two harnesses also assert an internal invariant through a hierarchical
 reference (the arbiter's pointer, the free map bit of the watched address),
@@ -782,8 +784,8 @@ proof was also run once on a copy of the RTL with a planted fault and failed.
      - The 512 cells of the block, ``lat``, a ``double_free`` without cause
        (the simulation checker covers that direction).
 
-The 512-cell map also proves with the same harness, in about 100 s on an
-idle machine, and is left out of CI for time. Yices is not used, because on
+The 512-cell map also proves with the same harness, in about 100 s on this
+machine, and is left out of CI for time. Yices is not used, because on
 the 64-bit arbiter it reported a counterexample that bitwuzla, boolector,
 abc pdr and simulation of the same inputs all refute. The ingress free list
 and VOQ link lists of ``rsf_ing`` and the buffer ownership across
