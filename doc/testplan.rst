@@ -716,7 +716,7 @@ uses. They are concurrent assertions except in ``rsf_secded_sva``, which uses
 deferred immediate assertions because the decoder has no clock. The target prints
 one line per proof with its result, engine and depth. Anything but a pass
 fails it, including a timeout (``FORMAL_TIMEOUT``, 600 s per proof) and a
-missing solver. The six proofs take about a minute on two cores.
+missing solver. The six proofs take one to two minutes on two cores.
 
 Two harnesses also assert an internal invariant through a hierarchical
 reference (the arbiter's pointer, the free map bit of the watched address),
