@@ -60,13 +60,10 @@ class rsf_host_driver;
     tdest  = current.dst;
     tuser  = current.cls;
     tdata  = 0;
-    tkeep  = 0;
+    tkeep  = current.beat_keep(beat);
     for (int k = 0; k < RSF_AXIS_KEEP_W; k++) begin
       int index = beat * RSF_AXIS_KEEP_W + k;
-      if (index < current.len) begin
-        tdata[8*k+:8] = current.data[index];
-        tkeep[k] = 1;
-      end
+      if (index < current.len) tdata[8*k+:8] = current.data[index];
     end
     tlast = (beat + 1) * RSF_AXIS_KEEP_W >= current.len;
   endfunction

@@ -13,6 +13,9 @@ class rsf_packet;
   bit [31:0] checksum;
   byte unsigned data[];
 
+  // A test may give a beat its own tkeep
+  bit [RSF_AXIS_KEEP_W-1:0] keep_override[int];
+
   // Scoreboard bookkeeping
   longint accept_time;
   longint deliver_time;
@@ -39,6 +42,17 @@ class rsf_packet;
 
   function int num_cells();
     return (len + RSF_CELL_BYTES - 1) / RSF_CELL_BYTES;
+  endfunction
+
+  function int num_beats();
+    return (len + RSF_AXIS_KEEP_W - 1) / RSF_AXIS_KEEP_W;
+  endfunction
+
+  function bit [RSF_AXIS_KEEP_W-1:0] beat_keep(int beat);
+    bit [RSF_AXIS_KEEP_W-1:0] keep = '0;
+    if (keep_override.exists(beat)) return keep_override[beat];
+    for (int k = 0; k < RSF_AXIS_KEEP_W; k++) if (beat * RSF_AXIS_KEEP_W + k < len) keep[k] = 1;
+    return keep;
   endfunction
 
   function void make_tag(int cell_no, output byte unsigned tag[TAG_BYTES]);

@@ -26,6 +26,17 @@ class rsf_plane_model;
   longint last_restart_out[TB_NUM_EP][TB_NUM_EP];
   longint data_in_cells;
 
+  // Link credit hooks for tests: credits toward an endpoint held back, extra credit pulses sent
+  // anyway, and the credit pulses and cells seen in each direction
+  bit credit_hold[TB_NUM_EP];
+  int extra_credits[TB_NUM_EP];
+  longint rx_credit_pulses[TB_NUM_EP];
+  bit log_rx_credit;
+  longint rx_credit_times[TB_NUM_EP][$];
+  longint cells_started[TB_NUM_EP];
+  longint cells_out[TB_NUM_EP];
+  longint misrouted_data;
+
   // Start times of data and control cells toward each endpoint, kept while log_out is set
   bit log_out;
   longint out_times[TB_NUM_EP][TB_NUM_EP][$];
@@ -89,6 +100,14 @@ class rsf_plane_model;
     ep_in_reset[ep] = in_reset;
   endfunction
 
+  // A cell made up by a test, queued toward ep behind the cells already waiting
+  function void inject(int ep, rsf_cell item, longint now);
+    item.injected = 1;
+    item.in_plane = index;
+    item.ready = now;
+    out_queue[ep].push_back(item);
+  endfunction
+
   function void kill();
     alive = 0;
     for (int e = 0; e < TB_NUM_EP; e++) flush_link(e, "plane killed");
@@ -137,11 +156,16 @@ class rsf_plane_model;
   endfunction
 
   function void receive(int ep, longint now);
+    if (pin_rx_credit[ep]) begin
+      rx_credit_pulses[ep]++;
+      if (log_rx_credit) rx_credit_times[ep].push_back(now);
+    end
     if (pin_rx_credit[ep] && link_ok(ep) && out_credit[ep] < RSF_RX_BUF_CELLS) out_credit[ep]++;
 
     if (pin_tx_valid[ep]) begin
       in_silent[ep] = 0;
       if (in_beat[ep] == 0) begin
+        cells_started[ep]++;
         if (in_credit[ep] == 0)
           sb.error($sformatf("plane %0d: ep%0d started a cell without a link credit", index, ep));
         else in_credit[ep]--;
@@ -174,8 +198,12 @@ class rsf_plane_model;
       end
     end
 
-    if (credit_owed[ep] > 0 && link_out_ok(ep)) begin
+    if (credit_owed[ep] > 0 && link_out_ok(ep) && !credit_hold[ep]) begin
       credit_owed[ep]--;
+      pin_tx_credit[ep] = 1;
+      if (in_credit[ep] < RSF_RX_BUF_CELLS) in_credit[ep]++;
+    end else if (extra_credits[ep] > 0 && link_out_ok(ep)) begin
+      extra_credits[ep]--;
       pin_tx_credit[ep] = 1;
       if (in_credit[ep] < RSF_RX_BUF_CELLS) in_credit[ep]++;
     end
@@ -209,6 +237,9 @@ class rsf_plane_model;
     end
     if (dst >= TB_NUM_EP) begin
       misrouted++;
+      if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CREDIT ||
+          item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_SCHED)
+        misrouted_data++;
       return;
     end
     if (!link_out_ok(dst) && !ep_in_reset[dst]) begin
@@ -230,6 +261,7 @@ class rsf_plane_model;
       out_cell[ep] = out_queue[ep].pop_front();
       out_beat[ep] = 0;
       out_credit[ep]--;
+      cells_out[ep]++;
       sb.link_out(index, ep, out_cell[ep], now);
       note_out(ep, out_cell[ep], now);
     end
@@ -244,7 +276,7 @@ class rsf_plane_model;
 
   function void note_out(int ep, rsf_cell item, longint now);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
-    if (h.src >= TB_NUM_EP || item.corrupted) return;
+    if (h.src >= TB_NUM_EP || item.corrupted || item.injected) return;
     if (h.kind == RSF_KIND_CREDIT) data_out[ep][h.src]++;
     if (h.kind == RSF_KIND_CTRL) begin
       ctrl_out[ep][h.src]++;

@@ -131,6 +131,13 @@ class rsf_ref_model;
   // Endpoints taken out for good; packets to them may be lost
   bit ep_dead[RSF_NUM_EP];
 
+  // Host packet checks at tlast, on only in tests that send bad packets, with the endpoint count
+  // and PEER_EN each endpoint was given
+  bit ing_checks;
+  int ing_ep_count[RSF_NUM_EP];
+  bit [15:0] ing_peer_en[RSF_NUM_EP];
+  int ing_refused;
+
   // Sources a receiver filters out, so their control cells never reach the stale check
   bit src_refused[RSF_NUM_EP][RSF_NUM_EP];
   // Scheduled class. Cells that come within SCHED_RX_SLACK cycles of a drop rule may go either
@@ -201,6 +208,14 @@ class rsf_ref_model;
   // Ingress took the last beat
   function void accepted(rsf_packet p, longint now);
     p.accept_time = now;
+    if (ing_checks) begin
+      int reason = ingress_verdict(p);
+      if (reason >= 0) begin
+        exp_drop[p.src][reason]++;
+        ing_refused++;
+        return;
+      end
+    end
     if (sched_on && class_mode(p.src, p.cls, now) == RSF_MODE_SCHED && !locked[p.src]) begin
       exp_drop[p.src][RSF_DROP_ING_SCHED_UNLOCKED]++;
       ing_sched_dropped++;
@@ -217,6 +232,40 @@ class rsf_ref_model;
     pending[rsf_flow(p.src, p.dst, p.cls)].push_back(p);
     accepted_count++;
     packets_in[p.src]++;
+  endfunction
+
+  // Ingress checks in drop counter order. Length is the number of bytes with tkeep set, and a last
+  // beat must keep bytes 0 to n-1 for some n of at least 1.
+  function int ingress_verdict(rsf_packet p);
+    int bytes = 0;
+    bit keep_bad = 0;
+    int last = p.num_beats() - 1;
+    for (int b = 0; b <= last; b++) begin
+      bit [RSF_AXIS_KEEP_W-1:0] keep = p.beat_keep(b);
+      bytes += $countones(keep);
+      if (b < last && keep != '1) keep_bad = 1;
+      if (b == last && (keep == 0 || ((17'(keep) + 17'd1) & 17'(keep)) != 0)) keep_bad = 1;
+    end
+    if (bytes < RSF_MIN_PKT_BYTES) return RSF_DROP_ING_RUNT;
+    if (bytes > RSF_MAX_PKT_BYTES) return RSF_DROP_ING_GIANT;
+    if (keep_bad) return RSF_DROP_ING_TKEEP;
+    if (p.dst >= ing_ep_count[p.src] || !ing_peer_en[p.src][p.dst] || p.dst == p.src)
+      return RSF_DROP_ING_DEST;
+    return -1;
+  endfunction
+
+  // Receive filter of endpoint ep in filter order; -1 when the cell passes
+  function int rx_filter_verdict(int ep, bit [63:0] hdr, bit [RSF_CELL_BITS-1:0] payload,
+                                 int ep_count, bit [15:0] peer_en);
+    rsf_hdr_t h = rsf_decode_hdr(hdr);
+    bit framed = h.kind == RSF_KIND_CTRL || h.kind == RSF_KIND_KEEPALIVE;
+    if (!rsf_hdr_crc_ok(hdr)) return RSF_DROP_RX_HDR_CRC;
+    if (framed && rsf_crc16(payload) != payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO])
+      return RSF_DROP_RX_CTL_CRC;
+    if (h.kind == RSF_KIND_KEEPALIVE ? h.src != ep : h.dst != ep) return RSF_DROP_RX_MISROUTE;
+    if (h.kind != RSF_KIND_KEEPALIVE && (h.src >= ep_count || !peer_en[h.src]))
+      return RSF_DROP_RX_SRC_DISABLED;
+    return -1;
   endfunction
 
   // A packet cut off on the host port by a reset of its endpoint

@@ -441,7 +441,7 @@ class rsf_scoreboard;
   function void link_out(int plane, int ep, rsf_cell item, longint now);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
     trace("out", plane, item, now);
-    if (endpoint_in_reset[ep]) return;
+    if (endpoint_in_reset[ep] || item.injected) return;
     if (h.kind == RSF_KIND_SCHED && !item.corrupted) begin
       int src, dst, cls, pkt_no, len, cell_no;
       longint key;

@@ -99,6 +99,8 @@ class rsf_cell;
   bit corrupted;
   int in_plane;
   int pkt_no = -1;
+  // Put on a link by a test, so the scoreboard does not model it
+  bit injected;
 endclass
 
 // Settings shared by the harness and the test

@@ -40,6 +40,12 @@ module tb_top;
   tb_top_throughput u_top_throughput ();
   tb_top_two_planes u_top_two_planes ();
 
+  tb_top_ing_bad_packets u_top_ing_bad_packets ();
+  tb_top_plane_link_credit_restart u_top_plane_link_credit_restart ();
+  tb_top_plane_oneway_sched_keepalive u_top_plane_oneway_sched_keepalive ();
+  tb_top_plane_rx_filter u_top_plane_rx_filter ();
+  tb_top_sched_plane_down u_top_sched_plane_down ();
+
   // An unknown test name would otherwise idle until the watchdog
   initial begin
     string chosen;
@@ -80,6 +86,11 @@ module tb_top;
     known |= (chosen == "top_sync_drain");
     known |= (chosen == "top_throughput");
     known |= (chosen == "top_two_planes");
+    known |= (chosen == "top_ing_bad_packets");
+    known |= (chosen == "top_plane_link_credit_restart");
+    known |= (chosen == "top_plane_oneway_sched_keepalive");
+    known |= (chosen == "top_plane_rx_filter");
+    known |= (chosen == "top_sched_plane_down");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -36,4 +36,9 @@ dv/top/top_split_dying/tb_top_split_dying.sv
 dv/top/top_sync_drain/tb_top_sync_drain.sv
 dv/top/top_throughput/tb_top_throughput.sv
 dv/top/top_two_planes/tb_top_two_planes.sv
+dv/top/top_ing_bad_packets/tb_top_ing_bad_packets.sv
+dv/top/top_plane_link_credit_restart/tb_top_plane_link_credit_restart.sv
+dv/top/top_plane_oneway_sched_keepalive/tb_top_plane_oneway_sched_keepalive.sv
+dv/top/top_plane_rx_filter/tb_top_plane_rx_filter.sv
+dv/top/top_sched_plane_down/tb_top_sched_plane_down.sv
 dv/top/tb_top.sv
