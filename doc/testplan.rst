@@ -349,7 +349,7 @@ Traffic and throughput
    * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
        ``tkeep`` or with an invalid destination are dropped whole and counted
        in drop counter order.
-     - planned: ``ing_bad_packets``
+     - ``top_ing_bad_packets``
    * - The endpoint count is lowered at a boundary with packets queued for
        the endpoint beyond it, which still sends with the credit it holds.
        The flushed packets and the refused cells are counted, and then the
@@ -401,13 +401,13 @@ Planes
      - ``top_hdr_corrupt``
    * - Cells with a bad CRC-8, a bad CRC-16, a wrong destination or a
        disabled source are dropped and counted in filter order.
-     - planned: ``plane_rx_filter``
+     - ``top_plane_rx_filter``
    * - Link credits are advertised again while a plane is down, and counts
-       saturate at 4.
-     - planned: ``plane_link_credit_restart``
+       saturate at 2.
+     - ``top_plane_link_credit_restart``
    * - Two endpoints send scheduled traffic one way only on plane 2. The
        plane never goes down.
-     - planned: ``plane_oneway_sched_keepalive``
+     - ``top_plane_oneway_sched_keepalive``
 
 Recovery and restarts
 ---------------------
@@ -584,7 +584,7 @@ integrated.
    * - The plane carrying a scheduled flow dies under mixed load. Credit
        traffic keeps its throughput, scheduled drops are counted and
        ``s_axis_tready`` is never held.
-     - planned: ``sched_plane_down``
+     - ``top_sched_plane_down``
 
 Registers and reset
 ===================
