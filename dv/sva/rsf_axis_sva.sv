@@ -43,12 +43,15 @@ module rsf_axis_sva #(
   // Abort flag of the egress port, low on the ingress port
   wire abort = CHECK_TUSER && tuser[USER_W-1];
 
-  // Byte qualifiers, full beats except the last one of a packet, which an abort leaves empty
-  a_keep_full :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep);
-  a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast && !abort |->
-                   tkeep[0] && ((tkeep & (tkeep + 1'b1)) == '0));
+  // Byte qualifiers, full beats except the last one of a packet, which an abort leaves empty. On
+  // the ingress port they are host rules, which a test breaks on purpose to see the packet dropped.
+  if (DUT_IS_SOURCE) begin : g_keep
+    a_keep_full :
+    assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep);
+    a_keep_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast && !abort |->
+                     tkeep[0] && ((tkeep & (tkeep + 1'b1)) == '0));
+  end
   a_abort_null :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && abort |-> tkeep == '0);
 
@@ -79,8 +82,11 @@ module rsf_axis_sva #(
     end
   end
 
-  a_packet_length :
-  assert property (@(posedge clk) disable iff (!rst_n) beat |-> beats_q[stream] < MAX_BEATS);
+  // Giant packets from the host are dropped at ingress, so only the egress port is bounded
+  if (DUT_IS_SOURCE) begin : g_length
+    a_packet_length :
+    assert property (@(posedge clk) disable iff (!rst_n) beat |-> beats_q[stream] < MAX_BEATS);
+  end
 
   // An abort closes a packet that is open on its own stream
   a_abort_open :
