@@ -109,8 +109,15 @@ module tb_top_plane_link_credit_restart;
         tb_top.h.sb.error($sformatf("ep%0d: %0d credit advertisements in %0d cycles down, KA_TIMEOUT %0d",
                                     e, starts.size(), revive_time - kill_time, ka_timeout));
       foreach (starts[i]) begin
-        if (sizes[i] != RSF_RX_BUF_CELLS)
-          tb_top.h.sb.error($sformatf("ep%0d: advertisement %0d has %0d pulses", e, i, sizes[i]));
+        if (sizes[i] != RSF_RX_BUF_CELLS) begin
+          automatic string cycles = "";
+          foreach (tb_top.h.plane[PLANE].rx_credit_times[e][k])
+          if (tb_top.h.plane[PLANE].rx_credit_times[e][k] >= starts[i] &&
+              tb_top.h.plane[PLANE].rx_credit_times[e][k] < starts[i] + 4 * BURST_GAP)
+            cycles = {cycles, $sformatf(" %0d", tb_top.h.plane[PLANE].rx_credit_times[e][k] - kill_time)};
+          tb_top.h.sb.error($sformatf("ep%0d: advertisement %0d has %0d pulses, at cycles%s after the kill",
+                                      e, i, sizes[i], cycles));
+        end
         if (starts[i] < kill_time + ka_timeout - PERIOD_SLACK)
           tb_top.h.sb.error($sformatf("ep%0d: credit pulses %0d cycles after the kill, before the plane can be down",
                                       e, starts[i] - kill_time));

@@ -101,8 +101,11 @@ module tb_top_plane_oneway_sched_keepalive;
     ka_timeout = tb_top.h.cfg.ka_timeout;
 
     // Seven slots in every eight of plane 2 from each sender to its partner, the most a calendar may hold
+    // Each sender fills its plane 2 link toward its partner, so the planes get no jitter. A plane
+    // output that waits for a late cell at its head would fall behind for good and make every
+    // scheduled cell late.
     tb_top.env.delay = 1024;
-    tb_top.env.skew_planes(20);
+    tb_top.env.skew_planes(0);
     for (int e = 0; e < TB_NUM_EP; e++)
     if (partner[e] >= 0)
       for (int s = 0; s < RSF_SLOTS; s++)

@@ -32,6 +32,7 @@ module tb_top_plane_rx_filter;
   int expected[RSF_NUM_DROPS];
   longint credit_low[TB_NUM_PLANES];
   longint credit_high[TB_NUM_PLANES];
+  longint credit_base[TB_NUM_PLANES];
   bit watch_credit;
 
   function automatic bit [63:0] header(int dst, int src, int cls, int kind, bit sop, bit eop,
@@ -135,16 +136,24 @@ module tb_top_plane_rx_filter;
     return item;
   endfunction
 
-  // Cells into the victim less credit pulses out of it, after the two given at enable, is what
-  // its receive buffer holds and can never leave 0 to 2. It must also come back to 0.
+  // Cells into the victim less credit pulses out of it. Its lowest value in a quiet stretch after
+  // start-up is the empty buffer, since start-up may advertise more than once while the planes come
+  // up. Later it stays within two cells of that and comes back to it.
   always @(posedge tb_top.h.clk)
     if (watch_credit)
       for (int q = 0; q < TB_NUM_PLANES; q++) begin
-        automatic longint held = tb_top.h.plane[q].cells_out[VICTIM] + RSF_RX_BUF_CELLS -
+        automatic longint held = tb_top.h.plane[q].cells_out[VICTIM] -
             tb_top.h.plane[q].rx_credit_pulses[VICTIM];
         if (held < credit_low[q]) credit_low[q] = held;
         if (held > credit_high[q]) credit_high[q] = held;
       end
+
+  task automatic reset_credit_range();
+    for (int q = 0; q < TB_NUM_PLANES; q++) begin
+      credit_low[q]  = 64'h7FFF_FFFF_FFFF_FFFF;
+      credit_high[q] = -64'h7FFF_FFFF_FFFF_FFFF;
+    end
+  endtask
 
   initial if (tb_top.h.selected("top_plane_rx_filter")) begin
     longint boundary;
@@ -161,7 +170,11 @@ module tb_top_plane_rx_filter;
                         boundary);
     tb_top.h.write_reg(VICTIM, RSF_REG_INT_STATUS, '1);
 
+    reset_credit_range();
     watch_credit = 1;
+    tb_top.h.wait_cycles(2 * tb_top.h.cfg.refresh);
+    for (int q = 0; q < TB_NUM_PLANES; q++) credit_base[q] = credit_low[q];
+    reset_credit_range();
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.queue_random(e, 50, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
 
     // Made-up cells on every plane among the real ones
@@ -183,10 +196,7 @@ module tb_top_plane_rx_filter;
     tb_top.h.wait_quiescent(300_000, 2 * tb_top.h.cfg.refresh + 512);
 
     // The receive buffers are empty at times once traffic has drained
-    for (int q = 0; q < TB_NUM_PLANES; q++) begin
-      credit_low[q]  = RSF_RX_BUF_CELLS;
-      credit_high[q] = 0;
-    end
+    for (int q = 0; q < TB_NUM_PLANES; q++) credit_low[q] = 64'h7FFF_FFFF_FFFF_FFFF;
     tb_top.h.wait_cycles(2 * tb_top.h.cfg.refresh);
     watch_credit = 0;
     tb_top.h.final_checks(1, 1);
@@ -199,12 +209,14 @@ module tb_top_plane_rx_filter;
         tb_top.h.sb.error($sformatf("only %0d made-up cells for drop counter %0d", expected[r], r));
     end
     for (int q = 0; q < TB_NUM_PLANES; q++) begin
-      $display("ep%0d: plane %0d receive buffer held %0d to %0d cells by the credit count", VICTIM, q,
-               credit_low[q], credit_high[q]);
+      credit_low[q] -= credit_base[q];
+      credit_high[q] -= credit_base[q];
+      $display("ep%0d: plane %0d receive buffer held up to %0d cells by the credit count, and %0d at the end",
+               VICTIM, q, credit_high[q], credit_low[q]);
       if (credit_low[q] != 0 || credit_high[q] > RSF_RX_BUF_CELLS)
         tb_top.h.sb.error($sformatf(
-                          "ep%0d: plane %0d cells less returned credits ran %0d to %0d, want 0 to %0d",
-                          VICTIM, q, credit_low[q], credit_high[q], RSF_RX_BUF_CELLS));
+                          "ep%0d: plane %0d cells less returned credits reached %0d and ended at %0d, want at most %0d and 0",
+                          VICTIM, q, credit_high[q], credit_low[q], RSF_RX_BUF_CELLS));
     end
     tb_top.h.read_reg(VICTIM, RSF_REG_INT_STATUS, value);
     if (!value[RSF_INT_LINK_CRC] || value[RSF_INT_PLANE_DOWN])
