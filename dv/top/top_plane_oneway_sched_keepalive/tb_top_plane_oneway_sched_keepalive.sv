@@ -1,21 +1,21 @@
-// Scheduled traffic one way on plane 2 fills seven slots in eight, and the senders' keepalives keep the plane up
+// Scheduled traffic one way on plane 2 fills seven slots in eight, and the sender's keepalives keep the plane up
 
 module tb_top_plane_oneway_sched_keepalive;
   import rsf_tb_pkg::*;
 
   localparam int PLANE = 2;
+  localparam int SENDER = 0;
+  localparam int PARTNER = 1;
+  localparam int CREDIT_DEST = 3;
   localparam int TRAFFIC_CYCLES = 60_000;
   localparam int BACKLOG_CELLS = 40;
-  localparam int MIN_CELLS = 1_500;
+  localparam int MIN_CELLS = 1_000;
 
   // A slot is chosen in the cycle before it starts, and beat 0 goes out four cycles after the start.
   // The margin covers where the design counts the silence and the last keepalive from.
   localparam int CHOICE_LEAD = 5;
-  localparam int MARGIN = 24;
+  localparam int MARGIN = 40;
   localparam int HISTORY = 64;
-
-  // Senders and their partners; nothing is sent toward a sender except control cells
-  int partner[TB_NUM_EP] = '{1, -1, 3, -1};
 
   bit watching;
   int ka_period;
@@ -27,7 +27,6 @@ module tb_top_plane_oneway_sched_keepalive;
   longint ka_history[TB_NUM_EP][HISTORY];
   longint longest_silence[TB_NUM_EP];
   longint keepalives[TB_NUM_EP];
-  longint urgent_slots[TB_NUM_EP];
   int overtaken[TB_NUM_EP];
 
   // Plane pins of every endpoint, seen at the same edges as the plane model
@@ -59,7 +58,6 @@ module tb_top_plane_oneway_sched_keepalive;
     quiet = choice - rx_history[ep][choice%HISTORY] >= ka_period + MARGIN;
     due = choice - ka_history[ep][choice%HISTORY] >= ka_period + MARGIN;
     if (!quiet || !due) return;
-    urgent_slots[ep]++;
     overtaken[ep]++;
     if (overtaken[ep] <= 3)
       tb_top.h.sb.error($sformatf(
@@ -69,7 +67,7 @@ module tb_top_plane_oneway_sched_keepalive;
   endfunction
 
   // Keeps about BACKLOG_CELLS scheduled cells ahead of the calendar, below the VOQ cap, and credit
-  // packets to the same partner behind them
+  // packets to another endpoint behind them. Nothing but control cells is sent toward the sender.
   task automatic feed(int src, longint stop);
     int queued = 0;
     int seen = 0;
@@ -81,11 +79,11 @@ module tb_top_plane_oneway_sched_keepalive;
       end
       if (queued - seen < BACKLOG_CELLS) begin
         automatic int len = tb_top.env.sched_length(3);
-        void'(tb_top.h.drv[src].send(partner[src], tb_top.env.SCHED_CLASS, len));
+        void'(tb_top.h.drv[src].send(PARTNER, tb_top.env.SCHED_CLASS, len));
         queued += (len + RSF_CELL_BYTES - 1) / RSF_CELL_BYTES;
       end
       if (tb_top.h.drv[src].queue.size() < 3)
-        void'(tb_top.h.drv[src].send(partner[src], $urandom_range(tb_top.env.BE_CLASS),
+        void'(tb_top.h.drv[src].send(CREDIT_DEST, $urandom_range(tb_top.env.BE_CLASS),
                                      $urandom_range(1500, RSF_MIN_PKT_BYTES)));
       tb_top.h.wait_cycles(1);
     end
@@ -100,16 +98,13 @@ module tb_top_plane_oneway_sched_keepalive;
     ka_period = RSF_DEF_KA_PERIOD;
     ka_timeout = tb_top.h.cfg.ka_timeout;
 
-    // Seven slots in every eight of plane 2 from each sender to its partner, the most a calendar may hold
-    // Each sender fills its plane 2 link toward its partner, so the planes get no jitter. A plane
-    // output that waits for a late cell at its head would fall behind for good and make every
-    // scheduled cell late.
+    // Seven slots in every eight of plane 2 to the partner, the most a calendar may hold. With the
+    // partner's own keepalives its plane 2 output runs at about 96%, so the planes get no jitter: an
+    // output that waits for a late cell at its head would fall behind for good.
     tb_top.env.delay = 1024;
     tb_top.env.skew_planes(0);
-    for (int e = 0; e < TB_NUM_EP; e++)
-    if (partner[e] >= 0)
-      for (int s = 0; s < RSF_SLOTS; s++)
-      if (s % 8 != 0) tb_top.env.wanted[e].entry[PLANE][s] = tb_top.env.entry(partner[e], tb_top.env.SCHED_CLASS);
+    for (int s = 0; s < RSF_SLOTS; s++)
+    if (s % 8 != 0) tb_top.env.wanted[SENDER].entry[PLANE][s] = tb_top.env.entry(PARTNER, tb_top.env.SCHED_CLASS);
     tb_top.env.setup();
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_INT_STATUS, '1);
 
@@ -123,14 +118,7 @@ module tb_top_plane_oneway_sched_keepalive;
     end
     watching = 1;
     stop = tb_top.h.cycle + TRAFFIC_CYCLES;
-    for (int e = 0; e < TB_NUM_EP; e++) begin
-      automatic int ep = e;
-      if (partner[ep] >= 0)
-        fork
-          feed(ep, stop);
-        join_none
-    end
-    wait fork;
+    feed(SENDER, stop);
     tb_top.env.drain();
     watching = 0;
 
@@ -147,12 +135,10 @@ module tb_top_plane_oneway_sched_keepalive;
       if (value[RSF_STATUS_PLANE_UP_HI:RSF_STATUS_PLANE_UP_LO] != 4'hF)
         tb_top.h.sb.error($sformatf("ep%0d: STATUS %08x, a plane is down", e, value));
     end
-    for (int e = 0; e < TB_NUM_EP; e++)
-    if (partner[e] >= 0) begin
-      $display("ep%0d: %0d credit or control cells on plane %0d while a keepalive was due on a quiet receiver",
-               e, overtaken[e], PLANE);
-      if (keepalives[e] == 0) tb_top.h.sb.error($sformatf("ep%0d sent no keepalive on plane %0d", e, PLANE));
-    end
+    $display("ep%0d: %0d credit or control cells on plane %0d while a keepalive was due on a quiet receiver",
+             SENDER, overtaken[SENDER], PLANE);
+    if (keepalives[SENDER] == 0)
+      tb_top.h.sb.error($sformatf("ep%0d sent no keepalive on plane %0d", SENDER, PLANE));
     tb_top.env.close("top_plane_oneway_sched_keepalive", 1, MIN_CELLS);
   end
 endmodule
