@@ -154,7 +154,10 @@ Window updates (rsf_crd to rsf_rob)
    ``crd_win_upd_src_next`` and ``crd_win_upd_synced``, at most one per
    cycle and without backpressure. rsf_rob keeps its own copy of these
    fields. A copy that lags is safe, because a source can only use a new
-   limit after the grant has crossed the fabric.
+   limit after the grant has crossed the fabric. A request that is answered
+   with ``gnt_resync`` (window not synced, or ``next_seq`` ahead of
+   ``limit``) leaves the window's reported ``next_seq`` as it was and sends
+   no update, so rob never sees a ``next_seq`` past the limit.
 
 Sync (rsf_crd and rsf_rob)
    rsf_crd sends ``crd_sync_valid`` with ``crd_sync_win``, ``crd_sync_seq``

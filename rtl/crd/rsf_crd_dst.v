@@ -697,19 +697,20 @@ module rsf_crd_dst (
           do_apply = !defer && !sync_busy;
           need_retry = !defer && sync_busy;
         end else if (lane_on) begin
-          // A normal request is stored unless it is a leftover from before
-          // the last sync, or a sync is parked in the word.
-          if ((!cur_synced || lane_epoch_match) && !cur_pend) begin
-            s2_new[NextLo+:RSF_SEQ_W] = lane_next;
-            s2_new[QendLo+:RSF_SEQ_W] = lane_next + lane_backlog;
-            s2_new[EndLo+:RSF_SEQ_W] = lane_end;
-            s2_push = cur_synced;
-          end
+          // A request answered with a resync leaves the window as it is,
+          // so rob never sees a next_seq past the limit. Any other request
+          // is stored unless it is a leftover from before the last sync, or
+          // a sync is parked in the word.
           if ((!cur_synced && !cur_pend) || (cur_synced && lane_epoch_match && ahead)) begin
             s2_new[ResyncBit] = 1'b1;
             s2_new[ResyncEpochLo+:RSF_EPOCH_W] = lane_epoch;
             s2_trigger = 1'b1;
             s2_resync = !cur_resync;
+          end else if (cur_synced && lane_epoch_match && !cur_pend) begin
+            s2_new[NextLo+:RSF_SEQ_W] = lane_next;
+            s2_new[QendLo+:RSF_SEQ_W] = lane_next + lane_backlog;
+            s2_new[EndLo+:RSF_SEQ_W] = lane_end;
+            s2_push = 1'b1;
           end
         end
       end
