@@ -1339,10 +1339,16 @@ Pipeline
 
 Both pipelines take their scans, the four steps of a peer unsync and the
 lanes of the queued control cell from one shared block, ``rsf_crd_feed``.
-The table stage (read, SECDED check, word register, forwarding and
-write-back) is ``rsf_crd_table`` in both pipelines, with the window word
-split over two RAMs on the destination side, and each lane table is an
-``rsf_crd_lanes``.
+The request stages, the refresh counter and the table stage (read, SECDED
+check, word register, forwarding and write-back) are ``rsf_crd_table`` in
+both pipelines, with the window word split over two RAMs on the destination
+side, and each lane table is an ``rsf_crd_lanes``. Each pipeline has its own
+arbiter (``rsf_crd_src_arb``, ``rsf_crd_dst_arb``). On the source side the
+eligible hint, the stuck marks and the request lanes of the written word are
+in ``rsf_crd_src_out``. On the destination side the window word's fields,
+the rules that change it and the window update and grant lane taken from
+the written word are in ``rsf_crd_dst_word``.
+
 
 The go charges the whole packet, so ``next_seq`` in the flow word is
 already the packet end while its cells are still being sent. The flow word

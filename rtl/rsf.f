@@ -19,6 +19,8 @@ rtl/spr/rsf_spr_tx.v
 rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v
+rtl/crd/rsf_crd_dst_arb.v
+rtl/crd/rsf_crd_dst_word.v
 rtl/crd/rsf_crd_grant.v
 rtl/crd/rsf_crd_lanes.v
 rtl/crd/rsf_crd_msg.v
@@ -26,6 +28,8 @@ rtl/crd/rsf_crd_rx.v
 rtl/crd/rsf_crd_sched.v
 rtl/crd/rsf_crd_space.v
 rtl/crd/rsf_crd_src.v
+rtl/crd/rsf_crd_src_arb.v
+rtl/crd/rsf_crd_src_out.v
 rtl/crd/rsf_crd_table.v
 
 // cal

@@ -187,7 +187,7 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .s3_write          (u_dst.s3_write),
     .s3_idx            (u_dst.s3_idx),
     .s3_word           (u_dst.s3_word),
-    .s1_check          (u_dst.s1_check),
+    .s1_check          (u_dst.u_table.check),
     .ram_double        (u_dst.ram_double),
     .grant_mem         (u_dst.u_table.u_low.mem_q),
     .ing_overflow      (ing_overflow),

@@ -1,7 +1,9 @@
 // Request sources that both table pipelines share: the scan after reset or
 // disable, the four entries of a peer to unsync, and the lanes of the queued
 // control cell.
-module rsf_crd_feed (
+module rsf_crd_feed #(
+    parameter integer LANE_W = 41
+) (
     clk,
     rst_n,
     lat,
@@ -9,7 +11,7 @@ module rsf_crd_feed (
     unsync_mask,
     forget_mask,
     lane_valid,
-    lane_mask,
+    lane_bits,
     take_scan,
     take_unsync,
     take_lane,
@@ -21,6 +23,7 @@ module rsf_crd_feed (
     unsync_forget,
     lane_ready,
     lane_pick,
+    lane_sel,
     lane_done,
     parity_err
 );
@@ -39,7 +42,7 @@ module rsf_crd_feed (
   input wire [RSF_NUM_EP-1:0] unsync_mask;
   input wire [RSF_NUM_EP-1:0] forget_mask;
   input wire lane_valid;
-  input wire [RSF_NUM_CLASSES-1:0] lane_mask;
+  input wire [RSF_NUM_CLASSES*LANE_W-1:0] lane_bits;
   input wire take_scan;
   input wire take_unsync;
   input wire take_lane;
@@ -51,6 +54,7 @@ module rsf_crd_feed (
   output wire unsync_forget;
   output wire lane_ready;
   output reg [RSF_CLASS_W-1:0] lane_pick;
+  output wire [LANE_W-1:0] lane_sel;
   output wire lane_done;
   output wire parity_err;
 
@@ -182,13 +186,14 @@ module rsf_crd_feed (
     integer k;
     lane_pick = {RSF_CLASS_W{1'b0}};
     for (k = RSF_NUM_CLASSES - 1; k >= 0; k = k - 1) begin
-      lane_left[k] = lane_valid && lane_mask[k] && !lane_q[k];
+      lane_left[k] = lane_valid && lane_bits[k*LANE_W+LANE_W-1] && !lane_q[k];
       if (lane_left[k]) begin
         lane_pick = k[RSF_CLASS_W-1:0];
       end
     end
   end
 
+  assign lane_sel = lane_bits[lane_pick*LANE_W+:LANE_W];
   assign lane_ready = |lane_left;
   assign lane_done = lane_valid &&
       (!lane_ready || (take_lane && ((lane_left & (lane_left - 1'b1)) == {RSF_NUM_CLASSES{1'b0}})));

@@ -78,7 +78,6 @@ module rsf_crd_src (
   localparam [2:0] OpGrant = 3'd3;
   localparam [2:0] OpUnsync = 3'd4;
   localparam [2:0] OpClear = 3'd5;
-  localparam [2:0] OpRefresh = 3'd6;
 
   // request: {valid, op, index, argument}
   localparam integer ReqStageW = 1 + 3 + RSF_VOQ_W + ArgW;
@@ -122,37 +121,15 @@ module rsf_crd_src (
   output wire ecc2_err;
 
   // Arbiter
-  wire                            ing_empty;
-  wire                            ing_full;
-  wire [                IngW-1:0] ing_head;
-  wire [           RSF_VOQ_W-1:0] ing_voq;
-  wire [                     4:0] ing_count;
-  wire                            ing_turn_q;
-  wire                            ing_first;
-  wire                            ing_pop;
   wire                            scan_active;
   wire                            scan_init;
-  wire [           RSF_VOQ_W-1:0] scan_idx;
-  wire                            unsync_active;
-  wire [           RSF_VOQ_W-1:0] unsync_idx;
-  wire [     RSF_NUM_CLASSES-1:0] lane_mask;
-  wire [         RSF_CLASS_W-1:0] lane_pick;
-  wire [           RSF_VOQ_W+1:0] refresh_q;
-  reg                             idle_slot;
-  wire                            lane_ready;
-  reg                             take_go;
-  reg                             take_scan;
-  reg                             take_ing;
-  reg                             take_unsync;
-  reg                             take_lane;
-  reg                             take_refresh;
-  reg  [           ReqStageW-1:0] s0_d;
+  wire                            idle_slot;
+  wire                            refresh_turn;
+  wire [           RSF_VOQ_W-1:0] refresh_idx;
+  wire [           ReqStageW-1:0] s0_d;
 
   // Pipeline
-  wire [           ReqStageW-1:0] s0_q;
-  wire [           ReqStageW-1:0] s1_q;
   wire [           ReqStageW-1:0] s2_q;
-  wire                            s1_check;
   wire [                     1:0] ecc_q;
 
   // Compute
@@ -196,48 +173,41 @@ module rsf_crd_src (
 
   // Write-back and forwarding, {write, index, word}
   localparam integer HistW = 1 + RSF_VOQ_W + WordW;
-  wire [      HistW-1:0] s3_q;
-  wire                   s3_valid_q;
-  wire [  RSF_VOQ_W-1:0] s3_idx;
-  wire [      WordW-1:0] s3_word;
-  wire [  RSF_SEQ_W-1:0] s3_diff;
-  wire                   s3_behind;
-  wire                   s3_covers;
-  wire                   s3_fresh;
-  wire                   s3_credit;
-  wire                   s3_serve;
-  wire [       ReqW-1:0] s3_lane;
-  wire [RSF_NUM_VOQ-1:0] elig_q;
-  wire [RSF_NUM_VOQ-1:0] elig_d;
-  wire                   s3_stall;
-  wire                   s3_stuck;
-  wire                   s3_stuck_lost;
-  wire [RSF_NUM_VOQ-1:0] stuck_q;
-  wire [RSF_NUM_VOQ-1:0] stuck_d;
-  wire [     RSF_EP_W:0] trigger_q;
-  wire [     RSF_EP_W:0] trigger_d;
+  wire [        HistW-1:0] s3_q;
+  wire                     s3_valid_q;
+  wire [    RSF_VOQ_W-1:0] s3_idx;
+  wire [        WordW-1:0] s3_word;
+  wire [    RSF_SEQ_W-1:0] s3_limit;
+  wire [    RSF_SEQ_W-1:0] s3_next;
+  wire [  RSF_EPOCH_W-1:0] s3_epoch;
+  wire                     s3_synced;
+  wire [RSF_VOQ_CNT_W-1:0] s3_backlog;
+  wire [   RSF_SIZE_W-1:0] s3_head_len;
+  wire                     s3_head_sched;
+  wire                     s3_busy;
 
-  wire [            7:0] reg_err;
-  wire                   parity_go_err;
-  wire                   parity_elig_err;
-  wire                   parity_trigger_err;
-  wire                   parity_stuck_err;
-  wire [            1:0] tx_ecc_q;
-  wire [            2:0] cmp_err;
+  wire [              3:0] reg_err;
+  wire                     parity_go_err;
+  wire [              1:0] tx_ecc_q;
+  wire [              2:0] cmp_err;
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   unused_credit_equal;
-  wire                   unused_gnt_equal;
-  wire [  RSF_SEQ_W-1:0] unused_gnt_diff;
-  wire                   unused_elig_equal;
-  wire [            2:0] unused_tv_done;
-  wire                   unused_forget;
-  wire [            1:0] unused_ram_double;
-  wire                   unused_s3_write;
+  wire                     unused_credit_equal;
+  wire                     unused_gnt_equal;
+  wire [    RSF_SEQ_W-1:0] unused_gnt_diff;
+  wire [              1:0] unused_tv_done;
+  wire                     unused_forget;
+  wire [              1:0] unused_ram_double;
+  wire                     unused_s3_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar c;
+  // Read only by the testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    ReqStageW-1:0] s0_q;
+  wire [    ReqStageW-1:0] s1_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar v;
 
   // A destination cut off by a smaller endpoint count gets no go, because
@@ -253,135 +223,34 @@ module rsf_crd_src (
     end
   endgenerate
 
-  // VOQ updates wait here while a go or the scan after reset holds the
-  // pipeline. Sixteen entries cover that scan at one packet per 4 cycles.
-  rsf_fifo #(
-      .WIDTH(IngW + RSF_VOQ_W),
-      .DEPTH(16),
-      .CNT_W(5)
-  ) u_ing_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .lat(lat),
-      .push(ing_voq_upd_valid),
-      .wdata({
-        ing_voq_upd_head_new,
-        ing_voq_upd_head_sched,
-        ing_voq_upd_head_len,
-        ing_voq_upd_cells,
-        ing_voq_upd_voq
-      }),
-      .pop(ing_pop),
-      .rdata({ing_head, ing_voq}),
-      .full(ing_full),
-      .empty(ing_empty),
-      .count(ing_count),
-      .err(reg_err[0])
+  rsf_crd_src_arb u_arb (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lat                   (lat),
+      .clear                 (clear),
+      .ing_voq_upd_valid     (ing_voq_upd_valid),
+      .ing_voq_upd_voq       (ing_voq_upd_voq),
+      .ing_voq_upd_cells     (ing_voq_upd_cells),
+      .ing_voq_upd_head_len  (ing_voq_upd_head_len),
+      .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
+      .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+      .ing_overflow          (ing_overflow),
+      .spr_go_valid          (spr_go_valid),
+      .spr_go_voq            (spr_go_voq),
+      .lane_valid            (lane_valid),
+      .lane_peer             (lane_peer),
+      .lane_bits             (lane_bits),
+      .lane_done             (lane_done),
+      .unsync_mask           (unsync_mask),
+      .refresh_turn          (refresh_turn),
+      .refresh_idx           (refresh_idx),
+      .scan_active           (scan_active),
+      .scan_init             (scan_init),
+      .idle_slot             (idle_slot),
+      .s0_d                  (s0_d),
+      .parity_err            (reg_err[0])
   );
 
-  assign ing_overflow = ing_voq_upd_valid && ing_full;
-  rsf_crd_feed u_feed (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lat          (lat),
-      .clear        (clear),
-      .unsync_mask  (unsync_mask),
-      .forget_mask  ({RSF_NUM_EP{1'b0}}),
-      .lane_valid   (lane_valid),
-      .lane_mask    (lane_mask),
-      .take_scan    (take_scan),
-      .take_unsync  (take_unsync),
-      .take_lane    (take_lane),
-      .scan_active  (scan_active),
-      .scan_init    (scan_init),
-      .scan_idx     (scan_idx),
-      .unsync_active(unsync_active),
-      .unsync_idx   (unsync_idx),
-      .unsync_forget(unused_forget),
-      .lane_ready   (lane_ready),
-      .lane_pick    (lane_pick),
-      .lane_done    (lane_done),
-      .parity_err   (reg_err[2])
-  );
-
-  generate
-    for (c = 0; c < RSF_NUM_CLASSES; c = c + 1) begin : g_lane_mask
-      assign lane_mask[c] = lane_bits[c*GntW+GntW-1];
-    end
-  endgenerate
-
-  // VOQ updates take turns with the grant lanes, and go first once their
-  // queue is half full because ing does not wait.
-  assign ing_first = !lane_ready || ing_turn_q || (ing_count >= 5'd8);
-
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_ing_turn (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (lane_ready && !ing_empty && (take_ing || take_lane)),
-      .d    (take_lane),
-      .q    (ing_turn_q),
-      .err  (reg_err[7])
-  );
-
-  // arbiter, the go first so that its answer has a fixed latency
-  always @* begin
-    take_go = spr_go_valid;
-    take_scan = !take_go && scan_active && (scan_init || ing_empty);
-    take_ing = !take_go && !take_scan && !ing_empty && ing_first;
-    take_unsync = !take_go && !take_scan && !take_ing && unsync_active;
-    take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
-                   lane_ready;
-    idle_slot = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
-    take_refresh = idle_slot && (refresh_q[1:0] == 2'b11);
-    s0_d = {ReqStageW{1'b0}};
-    if (take_go) begin
-      s0_d = {1'b1, OpGo, spr_go_voq, {ArgW{1'b0}}};
-    end else if (take_scan) begin
-      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
-    end else if (take_ing) begin
-      s0_d = {1'b1, OpIng, ing_voq, ing_head};
-    end else if (take_unsync) begin
-      s0_d = {1'b1, OpUnsync, unsync_idx, {ArgW{1'b0}}};
-    end else if (take_lane) begin
-      s0_d = {
-        1'b1, OpGrant, lane_peer, lane_pick, {(ArgW - GntW) {1'b0}}, lane_bits[lane_pick*GntW+:GntW]
-      };
-    end else if (take_refresh) begin
-      s0_d = {1'b1, OpRefresh, refresh_q[RSF_VOQ_W+1:2], {ArgW{1'b0}}};
-    end else begin
-      s0_d = {ReqStageW{1'b0}};
-    end
-  end
-
-  assign ing_pop = take_ing;
-
-  rsf_preg #(
-      .WIDTH(RSF_VOQ_W + 2)
-  ) u_refresh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (idle_slot),
-      .d    (refresh_q + 1'b1),
-      .q    (refresh_q),
-      .err  (reg_err[3])
-  );
-
-  // request stages
-  rsf_preg #(
-      .WIDTH(3 * ReqStageW)
-  ) u_stage (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    ({s0_d, s0_q, s1_q}),
-      .q    ({s0_q, s1_q, s2_q}),
-      .err  (reg_err[4])
-  );
 
   // flow table
   assign s2_valid = s2_q[ReqStageW-1];
@@ -389,33 +258,34 @@ module rsf_crd_src (
   assign s2_idx = s2_q[ArgW+:RSF_VOQ_W];
   assign s2_arg = s2_q[ArgW-1:0];
 
-  // Words are not checked until the scan after reset has written them all.
-  assign s1_check = s1_q[ReqStageW-1] && (s1_q[ReqStageW-2-:3] != OpInit) &&
-                    !(scan_active && scan_init);
 
   rsf_crd_table #(
       .IDX_W (RSF_VOQ_W),
+      .ARG_W (ArgW),
       .WORD_W(WordW),
       .LOW_W (WordW),
       .SIDE_W(1)
   ) u_table (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .rd_en     (s0_q[ReqStageW-1]),
-      .rd_idx    (s0_q[ArgW+:RSF_VOQ_W]),
-      .check     (s1_check),
-      .zero      (s2_op == OpInit),
-      .cur_idx   (s2_idx),
-      .cur_word  (s2_cur),
-      .wr_en     (s2_write),
-      .wr_word   (s2_new),
-      .side_d    (s2_valid),
-      .side_q    (s3_valid_q),
-      .s3_q      (s3_q),
-      .ram_double(unused_ram_double),
-      .ecc_q     (ecc_q),
-      .parity_err(reg_err[5])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lat         (lat),
+      .req_d       (s0_d),
+      .idle        (idle_slot),
+      .init_scan   (scan_active && scan_init),
+      .s0_q        (s0_q),
+      .s1_q        (s1_q),
+      .s2_q        (s2_q),
+      .refresh_turn(refresh_turn),
+      .refresh_idx (refresh_idx),
+      .cur_word    (s2_cur),
+      .wr_en       (s2_write),
+      .wr_word     (s2_new),
+      .side_d      (s2_valid),
+      .side_q      (s3_valid_q),
+      .s3_q        (s3_q),
+      .ram_double  (unused_ram_double),
+      .ecc_q       (ecc_q),
+      .parity_err  (reg_err[2])
   );
 
   assign cur_limit = s2_cur[LimitLo+:RSF_SEQ_W];
@@ -614,141 +484,53 @@ module rsf_crd_src (
   assign s3_idx = s3_q[WordW+:RSF_VOQ_W];
   assign s3_word = s3_q[WordW-1:0];
 
-  // eligibility hint and request lane of the written word
-  rsf_seqcmp_chk u_elig_cmp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .use_valid (s3_valid_q),
-      .a         (s3_word[LimitLo+:RSF_SEQ_W]),
-      .b         (s3_word[NextLo+:RSF_SEQ_W]),
-      .diff      (s3_diff),
-      .a_behind_b(s3_behind),
-      .equal     (unused_elig_equal),
-      .tv_req    (tv_req),
-      .err       (cmp_err[2]),
-      .tv_done   (unused_tv_done[2])
+  // flow word as written
+  assign s3_limit = s3_word[LimitLo+:RSF_SEQ_W];
+  assign s3_next = s3_word[NextLo+:RSF_SEQ_W];
+  assign s3_epoch = s3_word[EpochLo+:RSF_EPOCH_W];
+  assign s3_synced = s3_word[SyncedBit];
+  assign s3_backlog = s3_word[BacklogLo+:RSF_VOQ_CNT_W];
+  assign s3_head_len = s3_word[HeadLenLo+:RSF_SIZE_W];
+  assign s3_head_sched = s3_word[HeadSchedBit];
+  assign s3_busy = s3_word[BusyBit];
+
+  rsf_crd_src_out u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lat             (lat),
+      .tv_req          (tv_req),
+      .run             (run),
+      .csr_class_mode  (csr_class_mode),
+      .ing_voq_nonempty(ing_voq_nonempty),
+      .voq_removed     (voq_removed),
+      .fresh_q         (fresh_q),
+      .s2_trigger      (s2_valid && s2_trigger),
+      .s2_peer         (s2_idx[RSF_VOQ_W-1:RSF_CLASS_W]),
+      .s3_valid        (s3_valid_q),
+      .s3_idx          (s3_idx),
+      .s3_limit        (s3_limit),
+      .s3_next         (s3_next),
+      .s3_epoch        (s3_epoch),
+      .s3_synced       (s3_synced),
+      .s3_backlog      (s3_backlog),
+      .s3_head_len     (s3_head_len),
+      .s3_head_sched   (s3_head_sched),
+      .s3_busy         (s3_busy),
+      .crd_voq_elig    (crd_voq_elig),
+      .tx_rd_en        (tx_rd_en),
+      .tx_rd_addr      (tx_rd_addr),
+      .tx_rd_data      (tx_rd_data),
+      .trigger_valid   (trigger_valid),
+      .trigger_peer    (trigger_peer),
+      .ecc_q           (tx_ecc_q),
+      .parity_err      (reg_err[3]),
+      .tvec_err        (cmp_err[2])
   );
 
-  assign s3_covers = !s3_behind &&
-      (s3_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_word[HeadLenLo+:RSF_SIZE_W]});
-  assign s3_fresh = fresh_q[s3_idx];
-  assign s3_credit =
-      (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC) ||
-      (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_BE);
-  assign s3_serve = s3_credit || s3_word[BusyBit] ||
-                    ((s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && !s3_word[HeadSchedBit]);
-  assign s3_stall = s3_valid_q && run && s3_serve && s3_word[SyncedBit] && s3_fresh &&
-                    (s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && !s3_covers;
+  assign parity_err = (|reg_err) | parity_go_err;
+  assign tvec_err   = |cmp_err;
 
-  // Only a head packet that has just become stuck asks for a control cell. The
-  // refresh op passes every VOQ through here all the time, so a stall that is
-  // still there must not trigger again. A trigger that loses the register to
-  // one from stage 2 for another peer is left unmarked and retried.
-  assign s3_stuck = s3_stall && !stuck_q[s3_idx];
-  assign s3_stuck_lost = s3_stuck && s2_valid && s2_trigger &&
-                         (s2_idx[RSF_VOQ_W-1:RSF_CLASS_W] != s3_idx[RSF_VOQ_W-1:RSF_CLASS_W]);
-
-  generate
-    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_stuck
-      assign stuck_d[v] = (s3_valid_q && (s3_idx == v[RSF_VOQ_W-1:0])) ?
-          (s3_stall && !s3_stuck_lost) : stuck_q[v];
-    end
-  endgenerate
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_VOQ)
-  ) u_stuck (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (stuck_d),
-      .q    (stuck_q),
-      .err  (parity_stuck_err)
-  );
-
-  generate
-    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_elig
-      assign elig_d[v] = (s3_valid_q && (s3_idx == v[RSF_VOQ_W-1:0])) ?
-          (run && s3_serve && s3_word[SyncedBit] && s3_fresh && !s3_word[HeadSchedBit] &&
-           (s3_word[HeadLenLo+:RSF_SIZE_W] != {RSF_SIZE_W{1'b0}}) && s3_covers &&
-           ing_voq_nonempty[v] && !voq_removed[v]) :
-          (elig_q[v] && run && ing_voq_nonempty[v] && !voq_removed[v]);
-    end
-  endgenerate
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_VOQ)
-  ) u_elig (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (elig_d),
-      .q    (elig_q),
-      .err  (parity_elig_err)
-  );
-
-
-  assign crd_voq_elig = elig_q;
-
-  // An unsynced flow asks for nothing until its packet in progress is out.
-  assign s3_lane = {
-    s3_serve && (s3_word[SyncedBit] || !s3_word[BusyBit]),
-    !s3_word[SyncedBit],
-    s3_word[EpochLo+:RSF_EPOCH_W],
-    s3_word[BacklogLo+:RSF_VOQ_CNT_W],
-    s3_word[NextLo+:RSF_SEQ_W],
-    s3_word[NextLo+:RSF_SEQ_W] +
-        (s3_fresh ? {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_word[HeadLenLo+:RSF_SIZE_W]} :
-                    {RSF_SEQ_W{1'b0}})
-  };
-
-  rsf_crd_lanes #(
-      .IDX_W (RSF_VOQ_W),
-      .LANE_W(ReqW)
-  ) u_lanes (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lat       (lat),
-      .wr_en     (s3_valid_q),
-      .wr_idx    (s3_idx),
-      .wr_lane   (s3_lane),
-      .rd_en     (tx_rd_en),
-      .rd_idx    (tx_rd_addr),
-      .rd_lane   (tx_rd_data),
-      .ecc_q     (tx_ecc_q),
-      .parity_err(reg_err[6])
-  );
-
-  // message triggers, one peer per cycle
-  assign trigger_d = {
-    (s2_valid && s2_trigger) || s3_stuck,
-    (s2_valid && s2_trigger) ? s2_idx[RSF_VOQ_W-1:RSF_CLASS_W] : s3_idx[RSF_VOQ_W-1:RSF_CLASS_W]
-  };
-
-  rsf_preg #(
-      .WIDTH(RSF_EP_W + 1)
-  ) u_trigger (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (trigger_d),
-      .q    (trigger_q),
-      .err  (parity_trigger_err)
-  );
-
-
-  assign trigger_valid = trigger_q[RSF_EP_W];
-  assign trigger_peer = trigger_q[RSF_EP_W-1:0];
-
-  assign parity_err = (|reg_err) | parity_go_err | parity_elig_err | parity_trigger_err |
-                      parity_stuck_err;
-  assign tvec_err = |cmp_err;
-
-  assign ecc1_err = ecc_q[1] || tx_ecc_q[1];
-  assign ecc2_err = ecc_q[0] || tx_ecc_q[0];
+  assign ecc1_err   = ecc_q[1] || tx_ecc_q[1];
+  assign ecc2_err   = ecc_q[0] || tx_ecc_q[0];
 
 endmodule

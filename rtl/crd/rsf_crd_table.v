@@ -1,10 +1,12 @@
-// Word table of one credit pipeline. The word is read in s0, checked and
-// registered in s1, and in s2 the newest of the three words still on their
-// way into the RAM replaces it when the index matches. The new word is
-// encoded and written in s3. A word wider than one SECDED codeword is kept
-// in two RAMs that share the address.
+// Request stages and word table of one credit pipeline. A request
+// {valid, op, index, argument} is registered in s0 while its word is read,
+// the word is checked and registered in s1, and in s2 the newest of the
+// three words still on their way into the RAM replaces it when the index
+// matches. The new word is encoded and written in s3. A word wider than one
+// SECDED codeword is kept in two RAMs that share the address.
 module rsf_crd_table #(
     parameter integer IDX_W  = 6,
+    parameter integer ARG_W  = 41,
     parameter integer WORD_W = 48,
     parameter integer LOW_W  = 48,
     parameter integer SIDE_W = 1
@@ -12,11 +14,14 @@ module rsf_crd_table #(
     clk,
     rst_n,
     lat,
-    rd_en,
-    rd_idx,
-    check,
-    zero,
-    cur_idx,
+    req_d,
+    idle,
+    init_scan,
+    s0_q,
+    s1_q,
+    s2_q,
+    refresh_turn,
+    refresh_idx,
     cur_word,
     wr_en,
     wr_word,
@@ -31,15 +36,22 @@ module rsf_crd_table #(
   localparam integer Depth = 1 << IDX_W;
   localparam integer HighW = (WORD_W > LOW_W) ? WORD_W - LOW_W : 1;
   localparam integer HistW = 1 + IDX_W + WORD_W;
+  localparam integer ReqW = 1 + 3 + IDX_W + ARG_W;
+
+  // op 0 writes a zero word during the scan after reset
+  localparam [2:0] OpInit = 3'd0;
 
   input wire clk;
   input wire rst_n;
   input wire lat;
-  input wire rd_en;
-  input wire [IDX_W-1:0] rd_idx;
-  input wire check;
-  input wire zero;
-  input wire [IDX_W-1:0] cur_idx;
+  input wire [ReqW-1:0] req_d;
+  input wire idle;
+  input wire init_scan;
+  output wire [ReqW-1:0] s0_q;
+  output wire [ReqW-1:0] s1_q;
+  output wire [ReqW-1:0] s2_q;
+  output wire refresh_turn;
+  output wire [IDX_W-1:0] refresh_idx;
   output reg [WORD_W-1:0] cur_word;
   input wire wr_en;
   input wire [WORD_W-1:0] wr_word;
@@ -61,13 +73,57 @@ module rsf_crd_table #(
   wire [ IDX_W-1:0] s3_idx;
   wire [WORD_W-1:0] s3_word;
   wire [       7:0] low_check;
-  wire [       2:0] reg_err;
+  wire [ IDX_W+1:0] refresh_q;
+  wire              rd_en;
+  wire [ IDX_W-1:0] rd_idx;
+  wire              check;
+  wire              zero;
+  wire [ IDX_W-1:0] cur_idx;
+  wire [       4:0] reg_err;
 
   // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63-LOW_W:0] unused_low_pad;
   wire [ LOW_W+7:0] unused_low_b;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The refresh takes every fourth idle cycle, because the checked
+  // comparators run their test vectors in the empty ones.
+  rsf_preg #(
+      .WIDTH(IDX_W + 2)
+  ) u_refresh (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (idle),
+      .d    (refresh_q + 1'b1),
+      .q    (refresh_q),
+      .err  (reg_err[3])
+  );
+
+  assign refresh_turn = (refresh_q[1:0] == 2'b11);
+  assign refresh_idx  = refresh_q[IDX_W+1:2];
+
+  // request stages
+  rsf_preg #(
+      .WIDTH(3 * ReqW)
+  ) u_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({req_d, s0_q, s1_q}),
+      .q    ({s0_q, s1_q, s2_q}),
+      .err  (reg_err[4])
+  );
+
+  assign rd_en = s0_q[ReqW-1];
+  assign rd_idx = s0_q[ARG_W+:IDX_W];
+  assign cur_idx = s2_q[ARG_W+:IDX_W];
+  assign zero = (s2_q[ReqW-2-:3] == OpInit);
+
+  // Words are not checked until the scan after reset has written them all.
+  assign check = s1_q[ReqW-1] && (s1_q[ReqW-2-:3] != OpInit) && !init_scan;
 
   rsf_ram_2p #(
       .DEPTH (Depth),

@@ -4,6 +4,8 @@ dv/sva/rsf_crd_sva.sv
 rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v
+rtl/crd/rsf_crd_dst_arb.v
+rtl/crd/rsf_crd_dst_word.v
 rtl/crd/rsf_crd_grant.v
 rtl/crd/rsf_crd_lanes.v
 rtl/crd/rsf_crd_msg.v
@@ -11,6 +13,8 @@ rtl/crd/rsf_crd_rx.v
 rtl/crd/rsf_crd_sched.v
 rtl/crd/rsf_crd_space.v
 rtl/crd/rsf_crd_src.v
+rtl/crd/rsf_crd_src_arb.v
+rtl/crd/rsf_crd_src_out.v
 rtl/crd/rsf_crd_table.v
 +incdir+dv/tb/unit
 dv/tb/unit/crd_if.sv

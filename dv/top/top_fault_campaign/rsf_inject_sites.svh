@@ -391,33 +391,33 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_spr.u_events",
     "u_crd.u_state",
     "u_crd.u_quiet",
-    "u_crd.u_src.u_ing_fifo.u_wr_ptr",
-    "u_crd.u_src.u_ing_fifo.u_rd_ptr",
-    "u_crd.u_src.u_ing_fifo.u_count",
-    "u_crd.u_src.u_ing_fifo.g_store[0].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[1].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[2].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[3].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[4].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[5].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[6].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[7].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[8].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[9].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[10].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[11].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[12].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[13].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[14].u_word",
-    "u_crd.u_src.u_ing_fifo.g_store[15].u_word",
-    "u_crd.u_src.u_feed.u_clear",
-    "u_crd.u_src.u_feed.u_scan",
-    "u_crd.u_src.u_feed.u_unsync",
-    "u_crd.u_src.u_feed.u_forget",
-    "u_crd.u_src.u_feed.u_lane",
-    "u_crd.u_src.u_ing_turn",
-    "u_crd.u_src.u_refresh",
-    "u_crd.u_src.u_stage",
+    "u_crd.u_src.u_arb.u_ing_fifo.u_wr_ptr",
+    "u_crd.u_src.u_arb.u_ing_fifo.u_rd_ptr",
+    "u_crd.u_src.u_arb.u_ing_fifo.u_count",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[0].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[1].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[2].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[3].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[4].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[5].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[6].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[7].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[8].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[9].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[10].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[11].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[12].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[13].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[14].u_word",
+    "u_crd.u_src.u_arb.u_ing_fifo.g_store[15].u_word",
+    "u_crd.u_src.u_arb.u_feed.u_clear",
+    "u_crd.u_src.u_arb.u_feed.u_scan",
+    "u_crd.u_src.u_arb.u_feed.u_unsync",
+    "u_crd.u_src.u_arb.u_feed.u_forget",
+    "u_crd.u_src.u_arb.u_feed.u_lane",
+    "u_crd.u_src.u_arb.u_ing_turn",
+    "u_crd.u_src.u_table.u_refresh",
+    "u_crd.u_src.u_table.u_stage",
     "u_crd.u_src.u_table.u_word",
     "u_crd.u_src.u_table.u_ecc",
     "u_crd.u_src.u_table.u_hist",
@@ -431,50 +431,51 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_crd.u_src.u_grant_cmp.u_seq.u_done",
     "u_crd.u_src.u_fresh",
     "u_crd.u_src.u_go",
-    "u_crd.u_src.u_elig_cmp.u_seq.u_pending",
-    "u_crd.u_src.u_elig_cmp.u_seq.u_vector",
-    "u_crd.u_src.u_elig_cmp.u_seq.u_fail",
-    "u_crd.u_src.u_elig_cmp.u_seq.u_done",
-    "u_crd.u_src.u_stuck",
-    "u_crd.u_src.u_elig",
-    "u_crd.u_src.u_lanes.u_ecc",
-    "u_crd.u_src.u_trigger",
-    "u_crd.u_dst.u_feed.u_clear",
-    "u_crd.u_dst.u_feed.u_scan",
-    "u_crd.u_dst.u_feed.u_unsync",
-    "u_crd.u_dst.u_feed.u_forget",
-    "u_crd.u_dst.u_feed.u_lane",
-    "u_crd.u_dst.u_reclaim",
-    "u_crd.u_dst.u_retry_arb.u_pointer",
-    "u_crd.u_dst.u_free_fifo.u_wr_ptr",
-    "u_crd.u_dst.u_free_fifo.u_rd_ptr",
-    "u_crd.u_dst.u_free_fifo.u_count",
-    "u_crd.u_dst.u_free_fifo.g_store[0].u_word",
-    "u_crd.u_dst.u_free_fifo.g_store[1].u_word",
-    "u_crd.u_dst.u_free_fifo.g_store[2].u_word",
-    "u_crd.u_dst.u_free_fifo.g_store[3].u_word",
-    "u_crd.u_dst.u_free_turn",
-    "u_crd.u_dst.u_refresh",
-    "u_crd.u_dst.u_stage",
+    "u_crd.u_src.u_out.u_elig_cmp.u_seq.u_pending",
+    "u_crd.u_src.u_out.u_elig_cmp.u_seq.u_vector",
+    "u_crd.u_src.u_out.u_elig_cmp.u_seq.u_fail",
+    "u_crd.u_src.u_out.u_elig_cmp.u_seq.u_done",
+    "u_crd.u_src.u_out.u_stuck",
+    "u_crd.u_src.u_out.u_elig",
+    "u_crd.u_src.u_out.u_lanes.u_ecc",
+    "u_crd.u_src.u_out.u_trigger",
+    "u_crd.u_dst.u_arb.u_feed.u_clear",
+    "u_crd.u_dst.u_arb.u_feed.u_scan",
+    "u_crd.u_dst.u_arb.u_feed.u_unsync",
+    "u_crd.u_dst.u_arb.u_feed.u_forget",
+    "u_crd.u_dst.u_arb.u_feed.u_lane",
+    "u_crd.u_dst.u_arb.u_reclaim",
+    "u_crd.u_dst.u_arb.u_retry_arb.u_pointer",
+    "u_crd.u_dst.u_arb.u_free_fifo.u_wr_ptr",
+    "u_crd.u_dst.u_arb.u_free_fifo.u_rd_ptr",
+    "u_crd.u_dst.u_arb.u_free_fifo.u_count",
+    "u_crd.u_dst.u_arb.u_free_fifo.g_store[0].u_word",
+    "u_crd.u_dst.u_arb.u_free_fifo.g_store[1].u_word",
+    "u_crd.u_dst.u_arb.u_free_fifo.g_store[2].u_word",
+    "u_crd.u_dst.u_arb.u_free_fifo.g_store[3].u_word",
+    "u_crd.u_dst.u_arb.u_free_turn",
+    "u_crd.u_dst.u_arb.u_needvisit",
+    "u_crd.u_dst.u_table.u_refresh",
+    "u_crd.u_dst.u_table.u_stage",
     "u_crd.u_dst.u_table.u_word",
     "u_crd.u_dst.u_table.u_ecc",
     "u_crd.u_dst.u_table.u_hist",
-    "u_crd.u_dst.u_held_cmp.u_seq.u_pending",
-    "u_crd.u_dst.u_held_cmp.u_seq.u_vector",
-    "u_crd.u_dst.u_held_cmp.u_seq.u_fail",
-    "u_crd.u_dst.u_held_cmp.u_seq.u_done",
-    "u_crd.u_dst.u_defer_cmp.u_seq.u_pending",
-    "u_crd.u_dst.u_defer_cmp.u_seq.u_vector",
-    "u_crd.u_dst.u_defer_cmp.u_seq.u_fail",
-    "u_crd.u_dst.u_defer_cmp.u_seq.u_done",
-    "u_crd.u_dst.u_ahead_cmp.u_seq.u_pending",
-    "u_crd.u_dst.u_ahead_cmp.u_seq.u_vector",
-    "u_crd.u_dst.u_ahead_cmp.u_seq.u_fail",
-    "u_crd.u_dst.u_ahead_cmp.u_seq.u_done",
-    "u_crd.u_dst.u_gain_cmp.u_seq.u_pending",
-    "u_crd.u_dst.u_gain_cmp.u_seq.u_vector",
-    "u_crd.u_dst.u_gain_cmp.u_seq.u_fail",
-    "u_crd.u_dst.u_gain_cmp.u_seq.u_done",
+    "u_crd.u_dst.u_word.u_held_cmp.u_seq.u_pending",
+    "u_crd.u_dst.u_word.u_held_cmp.u_seq.u_vector",
+    "u_crd.u_dst.u_word.u_held_cmp.u_seq.u_fail",
+    "u_crd.u_dst.u_word.u_held_cmp.u_seq.u_done",
+    "u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_pending",
+    "u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_vector",
+    "u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_fail",
+    "u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_done",
+    "u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_pending",
+    "u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_vector",
+    "u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_fail",
+    "u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_done",
+    "u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_pending",
+    "u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_vector",
+    "u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_fail",
+    "u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_done",
     "u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_pending",
     "u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_vector",
     "u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_fail",
@@ -487,7 +488,6 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_vector",
     "u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_fail",
     "u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_done",
-    "u_crd.u_dst.u_needvisit",
     "u_crd.u_dst.u_space.u_reserved",
     "u_crd.u_dst.u_space.u_sync_hold",
     "u_crd.u_dst.u_space.u_sync_out",
@@ -1495,6 +1495,7 @@ int inj_width[INJ_NUM_REGS] = '{
     21,
     21,
     1,
+    65,
     8,
     153,
     89,
@@ -1528,7 +1529,6 @@ int inj_width[INJ_NUM_REGS] = '{
     4,
     1,
     1,
-    65,
     10,
     17,
     22,
@@ -3516,33 +3516,33 @@ task automatic inj_flip(int index, int position);
     382: `INJ_FLIP(u_dut.u_spr.u_events, 15)
     383: `INJ_FLIP(u_dut.u_crd.u_state, 9)
     384: `INJ_FLIP(u_dut.u_crd.u_quiet, 16)
-    385: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.u_wr_ptr, 4)
-    386: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.u_rd_ptr, 4)
-    387: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.u_count, 5)
-    388: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[0].u_word, 26)
-    389: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[1].u_word, 26)
-    390: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[2].u_word, 26)
-    391: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[3].u_word, 26)
-    392: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[4].u_word, 26)
-    393: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[5].u_word, 26)
-    394: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[6].u_word, 26)
-    395: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[7].u_word, 26)
-    396: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[8].u_word, 26)
-    397: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[9].u_word, 26)
-    398: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[10].u_word, 26)
-    399: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[11].u_word, 26)
-    400: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[12].u_word, 26)
-    401: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[13].u_word, 26)
-    402: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[14].u_word, 26)
-    403: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_fifo.g_store[15].u_word, 26)
-    404: `INJ_FLIP(u_dut.u_crd.u_src.u_feed.u_clear, 1)
-    405: `INJ_FLIP(u_dut.u_crd.u_src.u_feed.u_scan, 8)
-    406: `INJ_FLIP(u_dut.u_crd.u_src.u_feed.u_unsync, 24)
-    407: `INJ_FLIP(u_dut.u_crd.u_src.u_feed.u_forget, 16)
-    408: `INJ_FLIP(u_dut.u_crd.u_src.u_feed.u_lane, 4)
-    409: `INJ_FLIP(u_dut.u_crd.u_src.u_ing_turn, 1)
-    410: `INJ_FLIP(u_dut.u_crd.u_src.u_refresh, 8)
-    411: `INJ_FLIP(u_dut.u_crd.u_src.u_stage, 90)
+    385: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_wr_ptr, 4)
+    386: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_rd_ptr, 4)
+    387: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_count, 5)
+    388: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[0].u_word, 26)
+    389: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[1].u_word, 26)
+    390: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[2].u_word, 26)
+    391: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[3].u_word, 26)
+    392: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[4].u_word, 26)
+    393: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[5].u_word, 26)
+    394: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[6].u_word, 26)
+    395: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[7].u_word, 26)
+    396: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[8].u_word, 26)
+    397: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[9].u_word, 26)
+    398: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[10].u_word, 26)
+    399: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[11].u_word, 26)
+    400: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[12].u_word, 26)
+    401: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[13].u_word, 26)
+    402: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[14].u_word, 26)
+    403: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[15].u_word, 26)
+    404: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_feed.u_clear, 1)
+    405: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_feed.u_scan, 8)
+    406: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_feed.u_unsync, 24)
+    407: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_feed.u_forget, 16)
+    408: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_feed.u_lane, 4)
+    409: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_turn, 1)
+    410: `INJ_FLIP(u_dut.u_crd.u_src.u_table.u_refresh, 8)
+    411: `INJ_FLIP(u_dut.u_crd.u_src.u_table.u_stage, 90)
     412: `INJ_FLIP(u_dut.u_crd.u_src.u_table.u_word, 48)
     413: `INJ_FLIP(u_dut.u_crd.u_src.u_table.u_ecc, 2)
     414: `INJ_FLIP(u_dut.u_crd.u_src.u_table.u_hist, 166)
@@ -3556,63 +3556,63 @@ task automatic inj_flip(int index, int position);
     422: `INJ_FLIP(u_dut.u_crd.u_src.u_grant_cmp.u_seq.u_done, 1)
     423: `INJ_FLIP(u_dut.u_crd.u_src.u_fresh, 64)
     424: `INJ_FLIP(u_dut.u_crd.u_src.u_go, 20)
-    425: `INJ_FLIP(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_pending, 1)
-    426: `INJ_FLIP(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_vector, 4)
-    427: `INJ_FLIP(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_fail, 1)
-    428: `INJ_FLIP(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_done, 1)
-    429: `INJ_FLIP(u_dut.u_crd.u_src.u_stuck, 64)
-    430: `INJ_FLIP(u_dut.u_crd.u_src.u_elig, 64)
-    431: `INJ_FLIP(u_dut.u_crd.u_src.u_lanes.u_ecc, 3)
-    432: `INJ_FLIP(u_dut.u_crd.u_src.u_trigger, 5)
-    433: `INJ_FLIP(u_dut.u_crd.u_dst.u_feed.u_clear, 1)
-    434: `INJ_FLIP(u_dut.u_crd.u_dst.u_feed.u_scan, 8)
-    435: `INJ_FLIP(u_dut.u_crd.u_dst.u_feed.u_unsync, 24)
-    436: `INJ_FLIP(u_dut.u_crd.u_dst.u_feed.u_forget, 16)
-    437: `INJ_FLIP(u_dut.u_crd.u_dst.u_feed.u_lane, 4)
-    438: `INJ_FLIP(u_dut.u_crd.u_dst.u_reclaim, 8)
-    439: `INJ_FLIP(u_dut.u_crd.u_dst.u_retry_arb.u_pointer, 6)
-    440: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.u_wr_ptr, 2)
-    441: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.u_rd_ptr, 2)
-    442: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.u_count, 3)
-    443: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.g_store[0].u_word, 21)
-    444: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.g_store[1].u_word, 21)
-    445: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.g_store[2].u_word, 21)
-    446: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_fifo.g_store[3].u_word, 21)
-    447: `INJ_FLIP(u_dut.u_crd.u_dst.u_free_turn, 1)
-    448: `INJ_FLIP(u_dut.u_crd.u_dst.u_refresh, 8)
-    449: `INJ_FLIP(u_dut.u_crd.u_dst.u_stage, 153)
-    450: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_word, 89)
-    451: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_ecc, 2)
-    452: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_hist, 290)
-    453: `INJ_FLIP(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_pending, 1)
-    454: `INJ_FLIP(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_vector, 4)
-    455: `INJ_FLIP(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_fail, 1)
-    456: `INJ_FLIP(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_done, 1)
-    457: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_pending, 1)
-    458: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_vector, 4)
-    459: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_fail, 1)
-    460: `INJ_FLIP(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_done, 1)
-    461: `INJ_FLIP(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_pending, 1)
-    462: `INJ_FLIP(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_vector, 4)
-    463: `INJ_FLIP(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_fail, 1)
-    464: `INJ_FLIP(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_done, 1)
-    465: `INJ_FLIP(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_pending, 1)
-    466: `INJ_FLIP(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_vector, 4)
-    467: `INJ_FLIP(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_fail, 1)
-    468: `INJ_FLIP(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_done, 1)
-    469: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_pending, 1)
-    470: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_vector, 4)
-    471: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_fail, 1)
-    472: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_done, 1)
-    473: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_pending, 1)
-    474: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_vector, 4)
-    475: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_fail, 1)
-    476: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_done, 1)
-    477: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_pending, 1)
-    478: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_vector, 4)
-    479: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_fail, 1)
-    480: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_done, 1)
-    481: `INJ_FLIP(u_dut.u_crd.u_dst.u_needvisit, 65)
+    425: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_pending, 1)
+    426: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_vector, 4)
+    427: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_fail, 1)
+    428: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_done, 1)
+    429: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_stuck, 64)
+    430: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_elig, 64)
+    431: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_lanes.u_ecc, 3)
+    432: `INJ_FLIP(u_dut.u_crd.u_src.u_out.u_trigger, 5)
+    433: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_feed.u_clear, 1)
+    434: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_feed.u_scan, 8)
+    435: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_feed.u_unsync, 24)
+    436: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_feed.u_forget, 16)
+    437: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_feed.u_lane, 4)
+    438: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_reclaim, 8)
+    439: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_retry_arb.u_pointer, 6)
+    440: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.u_wr_ptr, 2)
+    441: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.u_rd_ptr, 2)
+    442: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.u_count, 3)
+    443: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[0].u_word, 21)
+    444: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[1].u_word, 21)
+    445: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[2].u_word, 21)
+    446: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[3].u_word, 21)
+    447: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_free_turn, 1)
+    448: `INJ_FLIP(u_dut.u_crd.u_dst.u_arb.u_needvisit, 65)
+    449: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_refresh, 8)
+    450: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_stage, 153)
+    451: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_word, 89)
+    452: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_ecc, 2)
+    453: `INJ_FLIP(u_dut.u_crd.u_dst.u_table.u_hist, 290)
+    454: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_pending, 1)
+    455: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_vector, 4)
+    456: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_fail, 1)
+    457: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_done, 1)
+    458: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_pending, 1)
+    459: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_vector, 4)
+    460: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_fail, 1)
+    461: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_done, 1)
+    462: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_pending, 1)
+    463: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_vector, 4)
+    464: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_fail, 1)
+    465: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_done, 1)
+    466: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_pending, 1)
+    467: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_vector, 4)
+    468: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_fail, 1)
+    469: `INJ_FLIP(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_done, 1)
+    470: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_pending, 1)
+    471: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_vector, 4)
+    472: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_fail, 1)
+    473: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_done, 1)
+    474: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_pending, 1)
+    475: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_vector, 4)
+    476: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_fail, 1)
+    477: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_done, 1)
+    478: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_pending, 1)
+    479: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_vector, 4)
+    480: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_fail, 1)
+    481: `INJ_FLIP(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_done, 1)
     482: `INJ_FLIP(u_dut.u_crd.u_dst.u_space.u_reserved, 10)
     483: `INJ_FLIP(u_dut.u_crd.u_dst.u_space.u_sync_hold, 17)
     484: `INJ_FLIP(u_dut.u_crd.u_dst.u_space.u_sync_out, 22)
@@ -4561,33 +4561,33 @@ task automatic inj_release(int index);
     382: `INJ_RELEASE(u_dut.u_spr.u_events)
     383: `INJ_RELEASE(u_dut.u_crd.u_state)
     384: `INJ_RELEASE(u_dut.u_crd.u_quiet)
-    385: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.u_wr_ptr)
-    386: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.u_rd_ptr)
-    387: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.u_count)
-    388: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[0].u_word)
-    389: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[1].u_word)
-    390: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[2].u_word)
-    391: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[3].u_word)
-    392: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[4].u_word)
-    393: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[5].u_word)
-    394: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[6].u_word)
-    395: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[7].u_word)
-    396: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[8].u_word)
-    397: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[9].u_word)
-    398: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[10].u_word)
-    399: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[11].u_word)
-    400: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[12].u_word)
-    401: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[13].u_word)
-    402: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[14].u_word)
-    403: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_fifo.g_store[15].u_word)
-    404: `INJ_RELEASE(u_dut.u_crd.u_src.u_feed.u_clear)
-    405: `INJ_RELEASE(u_dut.u_crd.u_src.u_feed.u_scan)
-    406: `INJ_RELEASE(u_dut.u_crd.u_src.u_feed.u_unsync)
-    407: `INJ_RELEASE(u_dut.u_crd.u_src.u_feed.u_forget)
-    408: `INJ_RELEASE(u_dut.u_crd.u_src.u_feed.u_lane)
-    409: `INJ_RELEASE(u_dut.u_crd.u_src.u_ing_turn)
-    410: `INJ_RELEASE(u_dut.u_crd.u_src.u_refresh)
-    411: `INJ_RELEASE(u_dut.u_crd.u_src.u_stage)
+    385: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_wr_ptr)
+    386: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_rd_ptr)
+    387: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_count)
+    388: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[0].u_word)
+    389: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[1].u_word)
+    390: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[2].u_word)
+    391: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[3].u_word)
+    392: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[4].u_word)
+    393: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[5].u_word)
+    394: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[6].u_word)
+    395: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[7].u_word)
+    396: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[8].u_word)
+    397: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[9].u_word)
+    398: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[10].u_word)
+    399: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[11].u_word)
+    400: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[12].u_word)
+    401: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[13].u_word)
+    402: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[14].u_word)
+    403: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.g_store[15].u_word)
+    404: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_feed.u_clear)
+    405: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_feed.u_scan)
+    406: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_feed.u_unsync)
+    407: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_feed.u_forget)
+    408: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_feed.u_lane)
+    409: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_turn)
+    410: `INJ_RELEASE(u_dut.u_crd.u_src.u_table.u_refresh)
+    411: `INJ_RELEASE(u_dut.u_crd.u_src.u_table.u_stage)
     412: `INJ_RELEASE(u_dut.u_crd.u_src.u_table.u_word)
     413: `INJ_RELEASE(u_dut.u_crd.u_src.u_table.u_ecc)
     414: `INJ_RELEASE(u_dut.u_crd.u_src.u_table.u_hist)
@@ -4601,63 +4601,63 @@ task automatic inj_release(int index);
     422: `INJ_RELEASE(u_dut.u_crd.u_src.u_grant_cmp.u_seq.u_done)
     423: `INJ_RELEASE(u_dut.u_crd.u_src.u_fresh)
     424: `INJ_RELEASE(u_dut.u_crd.u_src.u_go)
-    425: `INJ_RELEASE(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_pending)
-    426: `INJ_RELEASE(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_vector)
-    427: `INJ_RELEASE(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_fail)
-    428: `INJ_RELEASE(u_dut.u_crd.u_src.u_elig_cmp.u_seq.u_done)
-    429: `INJ_RELEASE(u_dut.u_crd.u_src.u_stuck)
-    430: `INJ_RELEASE(u_dut.u_crd.u_src.u_elig)
-    431: `INJ_RELEASE(u_dut.u_crd.u_src.u_lanes.u_ecc)
-    432: `INJ_RELEASE(u_dut.u_crd.u_src.u_trigger)
-    433: `INJ_RELEASE(u_dut.u_crd.u_dst.u_feed.u_clear)
-    434: `INJ_RELEASE(u_dut.u_crd.u_dst.u_feed.u_scan)
-    435: `INJ_RELEASE(u_dut.u_crd.u_dst.u_feed.u_unsync)
-    436: `INJ_RELEASE(u_dut.u_crd.u_dst.u_feed.u_forget)
-    437: `INJ_RELEASE(u_dut.u_crd.u_dst.u_feed.u_lane)
-    438: `INJ_RELEASE(u_dut.u_crd.u_dst.u_reclaim)
-    439: `INJ_RELEASE(u_dut.u_crd.u_dst.u_retry_arb.u_pointer)
-    440: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.u_wr_ptr)
-    441: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.u_rd_ptr)
-    442: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.u_count)
-    443: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.g_store[0].u_word)
-    444: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.g_store[1].u_word)
-    445: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.g_store[2].u_word)
-    446: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_fifo.g_store[3].u_word)
-    447: `INJ_RELEASE(u_dut.u_crd.u_dst.u_free_turn)
-    448: `INJ_RELEASE(u_dut.u_crd.u_dst.u_refresh)
-    449: `INJ_RELEASE(u_dut.u_crd.u_dst.u_stage)
-    450: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_word)
-    451: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_ecc)
-    452: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_hist)
-    453: `INJ_RELEASE(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_pending)
-    454: `INJ_RELEASE(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_vector)
-    455: `INJ_RELEASE(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_fail)
-    456: `INJ_RELEASE(u_dut.u_crd.u_dst.u_held_cmp.u_seq.u_done)
-    457: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_pending)
-    458: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_vector)
-    459: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_fail)
-    460: `INJ_RELEASE(u_dut.u_crd.u_dst.u_defer_cmp.u_seq.u_done)
-    461: `INJ_RELEASE(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_pending)
-    462: `INJ_RELEASE(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_vector)
-    463: `INJ_RELEASE(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_fail)
-    464: `INJ_RELEASE(u_dut.u_crd.u_dst.u_ahead_cmp.u_seq.u_done)
-    465: `INJ_RELEASE(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_pending)
-    466: `INJ_RELEASE(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_vector)
-    467: `INJ_RELEASE(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_fail)
-    468: `INJ_RELEASE(u_dut.u_crd.u_dst.u_gain_cmp.u_seq.u_done)
-    469: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_pending)
-    470: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_vector)
-    471: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_fail)
-    472: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_done)
-    473: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_pending)
-    474: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_vector)
-    475: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_fail)
-    476: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_done)
-    477: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_pending)
-    478: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_vector)
-    479: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_fail)
-    480: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_done)
-    481: `INJ_RELEASE(u_dut.u_crd.u_dst.u_needvisit)
+    425: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_pending)
+    426: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_vector)
+    427: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_fail)
+    428: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_elig_cmp.u_seq.u_done)
+    429: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_stuck)
+    430: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_elig)
+    431: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_lanes.u_ecc)
+    432: `INJ_RELEASE(u_dut.u_crd.u_src.u_out.u_trigger)
+    433: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_feed.u_clear)
+    434: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_feed.u_scan)
+    435: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_feed.u_unsync)
+    436: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_feed.u_forget)
+    437: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_feed.u_lane)
+    438: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_reclaim)
+    439: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_retry_arb.u_pointer)
+    440: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.u_wr_ptr)
+    441: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.u_rd_ptr)
+    442: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.u_count)
+    443: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[0].u_word)
+    444: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[1].u_word)
+    445: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[2].u_word)
+    446: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_fifo.g_store[3].u_word)
+    447: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_free_turn)
+    448: `INJ_RELEASE(u_dut.u_crd.u_dst.u_arb.u_needvisit)
+    449: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_refresh)
+    450: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_stage)
+    451: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_word)
+    452: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_ecc)
+    453: `INJ_RELEASE(u_dut.u_crd.u_dst.u_table.u_hist)
+    454: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_pending)
+    455: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_vector)
+    456: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_fail)
+    457: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_held_cmp.u_seq.u_done)
+    458: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_pending)
+    459: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_vector)
+    460: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_fail)
+    461: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_defer_cmp.u_seq.u_done)
+    462: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_pending)
+    463: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_vector)
+    464: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_fail)
+    465: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_ahead_cmp.u_seq.u_done)
+    466: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_pending)
+    467: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_vector)
+    468: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_fail)
+    469: `INJ_RELEASE(u_dut.u_crd.u_dst.u_word.u_gain_cmp.u_seq.u_done)
+    470: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_pending)
+    471: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_vector)
+    472: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_fail)
+    473: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_held_cmp.u_seq.u_done)
+    474: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_pending)
+    475: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_vector)
+    476: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_fail)
+    477: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_end_cmp.u_seq.u_done)
+    478: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_pending)
+    479: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_vector)
+    480: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_fail)
+    481: `INJ_RELEASE(u_dut.u_crd.u_dst.u_grant.u_queue_cmp.u_seq.u_done)
     482: `INJ_RELEASE(u_dut.u_crd.u_dst.u_space.u_reserved)
     483: `INJ_RELEASE(u_dut.u_crd.u_dst.u_space.u_sync_hold)
     484: `INJ_RELEASE(u_dut.u_crd.u_dst.u_space.u_sync_out)

@@ -1,0 +1,313 @@
+// Request arbiter of the destination pipeline. Scans and frees come first,
+// then sync retries, peer unsyncs, request lanes, the reclaim scan,
+// scheduler visits and the refresh. Frees wait in a short queue because rob
+// does not wait, and windows that wait for the single outstanding sync are
+// marked here and retried one at a time.
+module rsf_crd_dst_arb (
+    clk,
+    rst_n,
+    lat,
+    clear,
+    unsync_mask,
+    forget_mask,
+    lane_valid,
+    lane_peer,
+    lane_bits,
+    lane_done,
+    rob_free_valid,
+    rob_free_win,
+    rob_free_seq,
+    rob_free_epoch,
+    free_overflow,
+    reclaim_fire,
+    reclaim_all,
+    pick_valid,
+    pick_win,
+    pick_take,
+    sync_busy,
+    refresh_turn,
+    refresh_idx,
+    retry_mark,
+    retry_mark_win,
+    retry_seen,
+    scan_active,
+    scan_init,
+    idle_slot,
+    s0_d,
+    parity_err
+);
+
+  // The shared include files hold constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rsf_params.vh"
+  `include "rsf_cell.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Request lane: {valid, sync, epoch, backlog, next, end}
+  localparam integer LaneW = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+
+  // same codes as in rsf_crd_dst
+  localparam [2:0] OpInit = 3'd0;
+  localparam [2:0] OpLane = 3'd1;
+  localparam [2:0] OpFree = 3'd2;
+  localparam [2:0] OpVisit = 3'd3;
+  localparam [2:0] OpRetry = 3'd4;
+  localparam [2:0] OpUnsync = 3'd5;
+  localparam [2:0] OpClear = 3'd6;
+  localparam [2:0] OpScan = 3'd7;
+
+  localparam integer ArgW = LaneW;
+  localparam integer ReqStageW = 1 + 3 + RSF_WIN_W + ArgW;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lat;
+  input wire clear;
+  input wire [RSF_NUM_EP-1:0] unsync_mask;
+  input wire [RSF_NUM_EP-1:0] forget_mask;
+  input wire lane_valid;
+  input wire [RSF_EP_W-1:0] lane_peer;
+  input wire [RSF_NUM_CLASSES*LaneW-1:0] lane_bits;
+  output wire lane_done;
+  input wire rob_free_valid;
+  input wire [RSF_WIN_W-1:0] rob_free_win;
+  input wire [RSF_SEQ_W-1:0] rob_free_seq;
+  input wire [RSF_EPOCH_W-1:0] rob_free_epoch;
+  output wire free_overflow;
+  input wire reclaim_fire;
+  input wire reclaim_all;
+  input wire pick_valid;
+  input wire [RSF_WIN_W-1:0] pick_win;
+  output wire pick_take;
+  input wire sync_busy;
+  input wire refresh_turn;
+  input wire [RSF_WIN_W-1:0] refresh_idx;
+  input wire retry_mark;
+  input wire [RSF_WIN_W-1:0] retry_mark_win;
+  input wire retry_seen;
+  output wire scan_active;
+  output wire scan_init;
+  output reg idle_slot;
+  output reg [ReqStageW-1:0] s0_d;
+  output wire parity_err;
+
+  wire [                      RSF_WIN_W-1:0] scan_idx;
+  wire                                       unsync_active;
+  wire [                      RSF_WIN_W-1:0] unsync_idx;
+  wire                                       unsync_forget;
+  wire [                          LaneW-1:0] lane_sel;
+  wire [                    RSF_CLASS_W-1:0] lane_pick;
+  wire [                      RSF_WIN_W+1:0] reclaim_q;
+  reg  [                      RSF_WIN_W+1:0] reclaim_d;
+  wire [                    RSF_NUM_WIN-1:0] needvisit_q;
+  reg  [                    RSF_NUM_WIN-1:0] needvisit_d;
+  wire [                      RSF_WIN_W-1:0] retry_idx;
+  wire                                       retry_any;
+  wire                                       retry_flight_q;
+  wire                                       retry_ready;
+  wire [RSF_WIN_W+RSF_SEQ_W+RSF_EPOCH_W-1:0] free_head;
+  wire                                       free_empty;
+  wire                                       free_full;
+  wire [                                2:0] free_count;
+  wire                                       free_turn_q;
+  wire                                       lane_ready;
+  wire                                       free_first;
+  reg                                        take_scan;
+  reg                                        take_free;
+  reg                                        take_retry;
+  reg                                        take_unsync;
+  reg                                        take_lane;
+  reg                                        take_reclaim;
+  reg                                        take_visit;
+  reg                                        take_refresh;
+  wire [                                5:0] reg_err;
+
+  // Outputs of shared primitives we do not need here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                    RSF_NUM_WIN-1:0] retry_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rsf_crd_feed #(
+      .LANE_W(LaneW)
+  ) u_feed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (lat),
+      .clear        (clear),
+      .unsync_mask  (unsync_mask),
+      .forget_mask  (forget_mask),
+      .lane_valid   (lane_valid),
+      .lane_bits    (lane_bits),
+      .take_scan    (take_scan),
+      .take_unsync  (take_unsync),
+      .take_lane    (take_lane),
+      .scan_active  (scan_active),
+      .scan_init    (scan_init),
+      .scan_idx     (scan_idx),
+      .unsync_active(unsync_active),
+      .unsync_idx   (unsync_idx),
+      .unsync_forget(unsync_forget),
+      .lane_ready   (lane_ready),
+      .lane_pick    (lane_pick),
+      .lane_sel     (lane_sel),
+      .lane_done    (lane_done),
+      .parity_err   (reg_err[0])
+  );
+
+  // reclaim scan: {active, every tier, index}
+  always @* begin
+    reclaim_d = reclaim_q;
+    if (take_reclaim) begin
+      reclaim_d[RSF_WIN_W-1:0] = reclaim_q[RSF_WIN_W-1:0] + 1'b1;
+      if (reclaim_q[RSF_WIN_W-1:0] == {RSF_WIN_W{1'b1}}) begin
+        reclaim_d[RSF_WIN_W+1] = 1'b0;
+      end
+    end else if (!reclaim_q[RSF_WIN_W+1] && reclaim_fire) begin
+      reclaim_d = {1'b1, reclaim_all, {RSF_WIN_W{1'b0}}};
+    end
+    if (clear) begin
+      reclaim_d = {(RSF_WIN_W + 2) {1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_WIN_W + 2)
+  ) u_reclaim (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (reclaim_d),
+      .q    (reclaim_q),
+      .err  (reg_err[1])
+  );
+
+  // Windows that wait for the single outstanding sync are retried one at a
+  // time once rob has answered.
+  rsf_rr_arb #(
+      .N    (RSF_NUM_WIN),
+      .IDX_W(RSF_WIN_W)
+  ) u_retry_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lat      (lat),
+      .req      (needvisit_q),
+      .advance  (take_retry),
+      .grant    (retry_onehot),
+      .grant_idx(retry_idx),
+      .any      (retry_any),
+      .err      (reg_err[2])
+  );
+
+  assign retry_ready = retry_any && !sync_busy && !retry_flight_q;
+
+  // Frees wait in a short queue and take turns with the request lanes, and
+  // they go first once the queue is nearly full because rob does not wait.
+  rsf_fifo #(
+      .WIDTH(RSF_WIN_W + RSF_SEQ_W + RSF_EPOCH_W),
+      .DEPTH(4),
+      .CNT_W(3)
+  ) u_free_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .push (rob_free_valid && !clear),
+      .wdata({rob_free_win, rob_free_epoch, rob_free_seq}),
+      .pop  (take_free),
+      .rdata(free_head),
+      .full (free_full),
+      .empty(free_empty),
+      .count(free_count),
+      .err  (reg_err[3])
+  );
+
+  assign free_overflow = rob_free_valid && !clear && free_full;
+  assign free_first = !lane_ready || free_turn_q || (free_count >= 3'd3);
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_free_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (lane_ready && !free_empty && (take_free || take_lane)),
+      .d    (take_lane),
+      .q    (free_turn_q),
+      .err  (reg_err[4])
+  );
+
+  // arbiter
+  always @* begin
+    take_scan = scan_active;
+    take_free = !take_scan && !free_empty && free_first;
+    take_retry = !take_scan && !take_free && retry_ready;
+    take_unsync = !take_scan && !take_free && !take_retry && unsync_active;
+    take_lane = !take_scan && !take_free && !take_retry && !take_unsync && lane_ready;
+    take_reclaim = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   reclaim_q[RSF_WIN_W+1];
+    take_visit   = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   !take_reclaim && pick_valid;
+    idle_slot = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   !take_reclaim && !take_visit;
+    take_refresh = idle_slot && refresh_turn;
+    if (take_scan) begin
+      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
+    end else if (take_free) begin
+      s0_d = {
+        1'b1,
+        OpFree,
+        free_head[RSF_SEQ_W+RSF_EPOCH_W+:RSF_WIN_W],
+        {(ArgW - RSF_EPOCH_W - RSF_SEQ_W) {1'b0}},
+        free_head[RSF_SEQ_W+RSF_EPOCH_W-1:0]
+      };
+    end else if (take_retry) begin
+      s0_d = {1'b1, OpRetry, retry_idx, {ArgW{1'b0}}};
+    end else if (take_unsync) begin
+      s0_d = {1'b1, OpUnsync, unsync_idx, {(ArgW - 1) {1'b0}}, unsync_forget};
+    end else if (take_lane) begin
+      s0_d = {1'b1, OpLane, lane_peer, lane_pick, lane_sel};
+    end else if (take_reclaim) begin
+      s0_d = {
+        1'b1, OpScan, reclaim_q[RSF_WIN_W-1:0], {(ArgW - 2) {1'b0}}, reclaim_q[RSF_WIN_W], 1'b1
+      };
+    end else if (take_visit) begin
+      s0_d = {1'b1, OpVisit, pick_win, {ArgW{1'b0}}};
+    end else if (take_refresh) begin
+      s0_d = {1'b1, OpScan, refresh_idx, {ArgW{1'b0}}};
+    end else begin
+      s0_d = {ReqStageW{1'b0}};
+    end
+  end
+
+  assign pick_take = take_visit;
+
+  // retry marks
+  always @* begin
+    needvisit_d = needvisit_q;
+    if (take_retry) begin
+      needvisit_d[retry_idx] = 1'b0;
+    end
+    if (retry_mark) begin
+      needvisit_d[retry_mark_win] = 1'b1;
+    end
+    if (clear) begin
+      needvisit_d = {RSF_NUM_WIN{1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_WIN + 1)
+  ) u_needvisit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({needvisit_d, !clear && (take_retry || (retry_flight_q && !retry_seen))}),
+      .q({needvisit_q, retry_flight_q}),
+      .err(reg_err[5])
+  );
+
+
+  assign parity_err = |reg_err;
+
+endmodule

@@ -1,0 +1,214 @@
+// Request arbiter of the source pipeline. A packet go from spr always wins,
+// so its answer comes exactly four cycles after the request. Then come the
+// scan, VOQ updates from their queue, peer unsyncs, grant lanes and the
+// refresh.
+module rsf_crd_src_arb (
+    clk,
+    rst_n,
+    lat,
+    clear,
+    ing_voq_upd_valid,
+    ing_voq_upd_voq,
+    ing_voq_upd_cells,
+    ing_voq_upd_head_len,
+    ing_voq_upd_head_sched,
+    ing_voq_upd_head_new,
+    ing_overflow,
+    spr_go_valid,
+    spr_go_voq,
+    lane_valid,
+    lane_peer,
+    lane_bits,
+    lane_done,
+    unsync_mask,
+    refresh_turn,
+    refresh_idx,
+    scan_active,
+    scan_init,
+    idle_slot,
+    s0_d,
+    parity_err
+);
+
+  // The shared include files hold constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rsf_params.vh"
+  `include "rsf_cell.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Grant lane: {valid, resync, epoch, limit}
+  localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
+
+  // VOQ update: {head_new, head_sched, head_len, cells}
+  localparam integer IngW = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam integer ArgW = IngW;
+
+  // same codes as in rsf_crd_src
+  localparam [2:0] OpInit = 3'd0;
+  localparam [2:0] OpGo = 3'd1;
+  localparam [2:0] OpIng = 3'd2;
+  localparam [2:0] OpGrant = 3'd3;
+  localparam [2:0] OpUnsync = 3'd4;
+  localparam [2:0] OpClear = 3'd5;
+  localparam [2:0] OpRefresh = 3'd6;
+
+  // request: {valid, op, index, argument}
+  localparam integer ReqStageW = 1 + 3 + RSF_VOQ_W + ArgW;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lat;
+  input wire clear;
+  input wire ing_voq_upd_valid;
+  input wire [RSF_VOQ_W-1:0] ing_voq_upd_voq;
+  input wire [RSF_VOQ_CNT_W-1:0] ing_voq_upd_cells;
+  input wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
+  input wire ing_voq_upd_head_sched;
+  input wire ing_voq_upd_head_new;
+  output wire ing_overflow;
+  input wire spr_go_valid;
+  input wire [RSF_VOQ_W-1:0] spr_go_voq;
+  input wire lane_valid;
+  input wire [RSF_EP_W-1:0] lane_peer;
+  input wire [RSF_NUM_CLASSES*GntW-1:0] lane_bits;
+  output wire lane_done;
+  input wire [RSF_NUM_EP-1:0] unsync_mask;
+  input wire refresh_turn;
+  input wire [RSF_VOQ_W-1:0] refresh_idx;
+  output wire scan_active;
+  output wire scan_init;
+  output reg idle_slot;
+  output reg [ReqStageW-1:0] s0_d;
+  output wire parity_err;
+
+  wire                   ing_empty;
+  wire                   ing_full;
+  wire [       IngW-1:0] ing_head;
+  wire [  RSF_VOQ_W-1:0] ing_voq;
+  wire [            4:0] ing_count;
+  wire                   ing_turn_q;
+  wire                   ing_first;
+  wire                   ing_pop;
+  wire [  RSF_VOQ_W-1:0] scan_idx;
+  wire                   unsync_active;
+  wire [  RSF_VOQ_W-1:0] unsync_idx;
+  wire [RSF_CLASS_W-1:0] lane_pick;
+  wire [       GntW-1:0] lane_sel;
+  wire                   lane_ready;
+  reg                    take_go;
+  reg                    take_scan;
+  reg                    take_ing;
+  reg                    take_unsync;
+  reg                    take_lane;
+  reg                    take_refresh;
+  wire [            2:0] reg_err;
+
+  // Outputs of shared primitives we do not need here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   unused_forget;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // VOQ updates wait here while a go or the scan after reset holds the
+  // pipeline. Sixteen entries cover that scan at one packet per 4 cycles.
+  rsf_fifo #(
+      .WIDTH(IngW + RSF_VOQ_W),
+      .DEPTH(16),
+      .CNT_W(5)
+  ) u_ing_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .push(ing_voq_upd_valid),
+      .wdata({
+        ing_voq_upd_head_new,
+        ing_voq_upd_head_sched,
+        ing_voq_upd_head_len,
+        ing_voq_upd_cells,
+        ing_voq_upd_voq
+      }),
+      .pop(ing_pop),
+      .rdata({ing_head, ing_voq}),
+      .full(ing_full),
+      .empty(ing_empty),
+      .count(ing_count),
+      .err(reg_err[0])
+  );
+
+  assign ing_overflow = ing_voq_upd_valid && ing_full;
+
+  rsf_crd_feed #(
+      .LANE_W(GntW)
+  ) u_feed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (lat),
+      .clear        (clear),
+      .unsync_mask  (unsync_mask),
+      .forget_mask  ({RSF_NUM_EP{1'b0}}),
+      .lane_valid   (lane_valid),
+      .lane_bits    (lane_bits),
+      .take_scan    (take_scan),
+      .take_unsync  (take_unsync),
+      .take_lane    (take_lane),
+      .scan_active  (scan_active),
+      .scan_init    (scan_init),
+      .scan_idx     (scan_idx),
+      .unsync_active(unsync_active),
+      .unsync_idx   (unsync_idx),
+      .unsync_forget(unused_forget),
+      .lane_ready   (lane_ready),
+      .lane_pick    (lane_pick),
+      .lane_sel     (lane_sel),
+      .lane_done    (lane_done),
+      .parity_err   (reg_err[1])
+  );
+
+  // VOQ updates take turns with the grant lanes, and go first once their
+  // queue is half full because ing does not wait.
+  assign ing_first = !lane_ready || ing_turn_q || (ing_count >= 5'd8);
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_ing_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (lane_ready && !ing_empty && (take_ing || take_lane)),
+      .d    (take_lane),
+      .q    (ing_turn_q),
+      .err  (reg_err[2])
+  );
+
+  // arbiter, the go first so that its answer has a fixed latency
+  always @* begin
+    take_go = spr_go_valid;
+    take_scan = !take_go && scan_active && (scan_init || ing_empty);
+    take_ing = !take_go && !take_scan && !ing_empty && ing_first;
+    take_unsync = !take_go && !take_scan && !take_ing && unsync_active;
+    take_lane    = !take_go && !take_scan && !take_ing && !take_unsync &&
+                   lane_ready;
+    idle_slot = !take_go && !take_scan && !take_ing && !take_unsync && !take_lane;
+    take_refresh = idle_slot && refresh_turn;
+    s0_d = {ReqStageW{1'b0}};
+    if (take_go) begin
+      s0_d = {1'b1, OpGo, spr_go_voq, {ArgW{1'b0}}};
+    end else if (take_scan) begin
+      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
+    end else if (take_ing) begin
+      s0_d = {1'b1, OpIng, ing_voq, ing_head};
+    end else if (take_unsync) begin
+      s0_d = {1'b1, OpUnsync, unsync_idx, {ArgW{1'b0}}};
+    end else if (take_lane) begin
+      s0_d = {1'b1, OpGrant, lane_peer, lane_pick, {(ArgW - GntW) {1'b0}}, lane_sel};
+    end else if (take_refresh) begin
+      s0_d = {1'b1, OpRefresh, refresh_idx, {ArgW{1'b0}}};
+    end else begin
+      s0_d = {ReqStageW{1'b0}};
+    end
+  end
+
+  assign ing_pop = take_ing;
+
+  assign parity_err = |reg_err;
+
+endmodule
