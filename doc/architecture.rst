@@ -1453,7 +1453,11 @@ window back at the tail, so a window that is blocked by its window bound or
 by credit space goes round and round. After such a blocked GC visit one BE
 window is visited, so a stuck GC window cannot stop the BE tier, while a GC
 window short of tokens or deficit keeps its place ahead of BE. The grant decision itself
-is ``rsf_crd_grant``, with the rules of the interface specification.
+is ``rsf_crd_grant``, with the rules of the interface specification. A visit
+makes at most one grant, either a completion grant or a single 4-cell extra
+unit, so a window with a long backlog gets one unit per round of its tier.
+With a quantum of four cells or more, the deficit holds a window back only
+after a completion grant has driven it below one unit.
 
 The reserved space lives in ``rsf_crd_space`` as one register, changed only
 in s2: a grant adds to it,

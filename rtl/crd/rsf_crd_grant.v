@@ -1,8 +1,8 @@
 // Grant decision for one scheduler visit of a window.
 // We add the class quantum to the deficit and make at most one grant: a
-// completion grant up to pkt_end, or extra 4-cell units bounded by the
+// completion grant up to pkt_end, or one extra 4-cell unit when the
 // deficit, the 64-cell window, the 36-cell completion reserve and the token
-// bucket. Every grant keeps limit - freed within the window.
+// bucket all allow it. Every grant keeps limit - freed within the window.
 module rsf_crd_grant (
     clk,
     rst_n,
@@ -37,7 +37,8 @@ module rsf_crd_grant (
   localparam integer RoomW = 10;
   localparam integer GrantW = 7;
   localparam [GrantW-1:0] Window = RSF_WINDOW[GrantW-1:0];
-  localparam [GrantW-1:0] UnitRound = RSF_GRANT_UNIT[GrantW-1:0] - 1'b1;
+  localparam [GrantW-1:0] Unit = RSF_GRANT_UNIT[GrantW-1:0];
+  localparam [GrantW-1:0] UnitRound = Unit - 1'b1;
   localparam [GrantW-1:0] UnitMask = ~UnitRound;
   localparam [RoomW-1:0] Reserve = RSF_COMPL_RESERVE[RoomW-1:0];
   localparam [RoomW-1:0] ReserveUnit = Reserve + RSF_GRANT_UNIT[RoomW-1:0];
@@ -181,12 +182,15 @@ module rsf_crd_grant (
                        (room[GrantW-1:0] - Reserve[GrantW-1:0]) & UnitMask;
   assign token_cells = tokens & UnitMask;
 
+  // Each bound is a whole number of units or zero, so one unit fits when
+  // none of them is zero.
   always @* begin
-    extra_cells = queue_cells;
-    if (deficit_cells < extra_cells) extra_cells = deficit_cells;
-    if (window_cells < extra_cells) extra_cells = window_cells;
-    if (space_cells < extra_cells) extra_cells = space_cells;
-    if (token_cells < extra_cells) extra_cells = token_cells;
+    extra_cells = {GrantW{1'b0}};
+    if ((queue_cells != {GrantW{1'b0}}) && (deficit_cells != {GrantW{1'b0}}) &&
+        (window_cells != {GrantW{1'b0}}) && (space_cells != {GrantW{1'b0}}) &&
+        (token_cells != {GrantW{1'b0}})) begin
+      extra_cells = Unit;
+    end
   end
 
   assign grant_cells = !visit ? {GrantW{1'b0}} :
