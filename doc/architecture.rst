@@ -1327,7 +1327,9 @@ Pipeline
    * - s1
      - The word leaves the RAM. SECDED decodes it straight into the flag
        flops (``crd_chk`` ECC1 and ECC2 one cycle later) and into the word
-       register, corrected.
+       register, corrected. The index is compared with those of the words
+       in s2, s3 and the newest written word, and the matches are
+       registered for s2.
    * - s2
      - The word is replaced by the newest of the three words still in s3 or
        just written, if one has the same index, and the new word is
@@ -1348,7 +1350,6 @@ eligible hint, the stuck marks and the request lanes of the written word are
 in ``rsf_crd_src_out``. On the destination side the window word's fields,
 the rules that change it and the window update and grant lane taken from
 the written word are in ``rsf_crd_dst_word``.
-
 
 The go charges the whole packet, so ``next_seq`` in the flow word is
 already the packet end while its cells are still being sent. The flow word
@@ -1450,10 +1451,12 @@ and a flag per window keeps each window in at most one of them. A window is
 put in when a request lane changes its demand, when a sync or a free leaves
 it with demand, and by the refresh scan. A visit that leaves demand puts the
 window back at the tail, so a window that is blocked by its window bound or
-by credit space goes round and round. After such a blocked GC visit one BE
-window is visited, so a stuck GC window cannot stop the BE tier, while a GC
-window short of tokens or deficit keeps its place ahead of BE. The grant decision itself
-is ``rsf_crd_grant``, with the rules of the interface specification. A visit
+by credit space goes round and round. The push leaves a flop one cycle after
+s2, because the list write behind it does not fit in the compute cycle.
+After such a blocked GC visit one BE window is visited, so a stuck GC window
+cannot stop the BE tier, while a GC window short of tokens or deficit keeps
+its place ahead of BE. The grant decision itself is ``rsf_crd_grant``, with
+the rules of the interface specification. A visit
 makes at most one grant, either a completion grant or a single 4-cell extra
 unit, so a window with a long backlog gets one unit per round of its tier.
 With a quantum of four cells or more, the deficit holds a window back only
@@ -1465,7 +1468,11 @@ and a free, a sync or a drop takes the window's ``limit - freed`` out. A sync
 moves the old reservation into a hold register that stays charged until rob
 answers, and ``rob_drain_cells`` takes over from there. The space left for a
 grant is ``512 - SCHED_PART`` less the reserved space, the hold and the
-draining cells.
+draining cells. The answer and ``rob_drain_cells`` are registered together
+on the way in, so the hold is released in the same cycle in which the
+draining count that replaces it is used. The token bucket likewise takes a
+grant out one cycle after s2 and holds it back from the tokens offered until
+then, so a visit in the next cycle never spends it again.
 
 Message block
 ~~~~~~~~~~~~~
@@ -1494,36 +1501,51 @@ until nine hold-off ticks have passed, which is at least half and at most
 Size
 ~~~~
 
-``make synth`` with ``RSF_TOP=rsf_crd`` and a file list of the library and
-the credit unit gives the figures below, with the tables on nine 64x32
-two-port macros. They were taken before the table stage, the credit space
-and the receive side became modules of their own and before the flow and
-window words grew by one bit each, and have not been taken again since.
+``make synth RSF_TOP=rsf_crd`` gives the figures below for the credit unit
+alone, with the tables on nine 64x32 two-port macros. Cells are counted after
+fanout repair, and the buffers that the repair places outside the units are
+in the row of rsf_crd itself.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 15 15 30
 
    * - Part
      - Cells
      - Flip-flops
-   * - rsf_crd
-     - 26,258
-     - 4,747
+     - Worst setup slack (slow corner)
+   * - rsf_crd (own logic and repair buffers)
+     - 1,757
+     - 0
+     - -4.1 ns (checker flags to ``crd_chk``)
    * - rsf_crd_msg
-     - 8,545
-     - 1,932
-   * - rsf_crd_dst with rsf_crd_grant and rsf_crd_feed (5 macros)
-     - 7,575
-     - 888
-   * - rsf_crd_src with rsf_crd_feed (4 macros)
-     - 5,720
-     - 983
+     - 11,195
+     - 1,986
+     - -6.9 ns
+   * - rsf_crd_dst (5 macros)
+     - 8,962
+     - 933
+     - -1.3 ns
+   * - rsf_crd_src (4 macros)
+     - 8,009
+     - 1,091
+     - 2.0 ns
    * - rsf_crd_sched
-     - 4,172
-     - 917
+     - 6,276
+     - 1,053
+     - -0.5 ns
+   * - Whole unit
+     - 36,343
+     - 5,090
+     - -6.9 ns
 
-The timing report of that netlist is not yet meaningful. Its worst paths
-start at the endpoint state register and cross nets with a few hundred loads
-(one in the message block drives 238 and takes 18 ns alone), which Yosys
-leaves unbuffered, so they wait for the buffering of the layout flow.
+The slack was -10.8 ns before the forwarding matches moved to s1 and the
+scheduler push, the token spend and rob's answer and draining count were
+registered. The worst path now runs from ``spr_ctl_rx_src`` through the
+control sequence check of ``rsf_crd_rx`` into the newest sequence of the
+peer. It starts with the 30% input delay of the constraints, and cutting it
+would take a register of the whole 496-bit control cell. The figure of that
+path moved between -3.3 and -6.9 ns over four runs with no change to the
+message block, because it depends on where the repair places its buffers.
+The checker flags leave rsf_crd without a flop, so the checked comparators
+and parity trees of the pipelines end at the output delay of ``crd_chk``.

@@ -216,7 +216,7 @@ module rsf_crd_dst (
   wire                     s3_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [              3:0] reg_err;
+  wire [              4:0] reg_err;
   wire [              1:0] cmp_err;
 
   rsf_crd_dst_arb u_arb (
@@ -390,9 +390,22 @@ module rsf_crd_dst (
       .parity_err        (reg_err[2])
   );
 
-  // scheduler feedback, straight from the compute stage
-  assign push_valid = s2_push;
-  assign push_win = s2_idx;
+  // The push back onto the active list leaves a flop because it is decided
+  // late in s2 and the list write behind it is long. The window stays off
+  // the list for one more cycle, which only delays its next visit.
+  rsf_preg #(
+      .WIDTH(RSF_WIN_W + 1)
+  ) u_push (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({s2_push, s2_idx}),
+      .q    ({push_valid, push_win}),
+      .err  (reg_err[4])
+  );
+
+  // the rest of the scheduler feedback, straight from the compute stage
   assign visit_gc = s2_gc;
   // Only a window or space block lets a BE window go next. A GC window short
   // of tokens or deficit keeps its turn.

@@ -91,7 +91,9 @@ module rsf_crd_sched (
   wire                   starve_gc;
   wire [  RSF_TMO_W-1:0] starve_timer;
   wire [  RSF_TMO_W+1:0] starve_d;
-  wire [            5:0] reg_err;
+  wire [     GrantW-1:0] spend_q;
+  wire [  TokenIntW-1:0] token_left;
+  wire [            6:0] reg_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            6:0] unused_gc_count;
@@ -189,11 +191,26 @@ module rsf_crd_sched (
   );
 
   // token bucket, csr_drain_rate cells per 1,024 cycles
+  // A grant is taken out of the bucket one cycle late, from a flop, because
+  // it is decided late in s2. Until then it is held back from the tokens
+  // offered, so the next visit cannot spend it again.
+  rsf_preg #(
+      .WIDTH(GrantW)
+  ) u_spend (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (grant_cells),
+      .q    (spend_q),
+      .err  (reg_err[6])
+  );
+
   assign token_sum = {1'b0, token_q} + {{(TokenW + 1 - RSF_TMO_W) {1'b0}}, csr_drain_rate} -
-                     ({{(TokenW + 1 - GrantW) {1'b0}}, grant_cells} << TokenFracW);
+                     ({{(TokenW + 1 - GrantW) {1'b0}}, spend_q} << TokenFracW);
   assign token_d = (token_sum > TokenFull) ? TokenFull[TokenW-1:0] : token_sum[TokenW-1:0];
-  assign tokens = (token_q[TokenW-1:TokenFracW] > {1'b0, Window}) ? Window :
-                  token_q[TokenFracW+:GrantW];
+  assign token_left = token_q[TokenW-1:TokenFracW] - {{(TokenIntW - GrantW) {1'b0}}, spend_q};
+  assign tokens = (token_left > {1'b0, Window}) ? Window : token_left[GrantW-1:0];
 
   rsf_preg #(
       .WIDTH(TokenW)

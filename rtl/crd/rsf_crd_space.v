@@ -59,13 +59,15 @@ module rsf_crd_space (
   output wire [RSF_EPOCH_W-1:0] crd_sync_epoch;
   output wire parity_err;
 
-  wire [ ResW-1:0] reserved_d;
-  wire [   ResW:0] used;
-  wire [   ResW:0] space;
-  wire [HoldW-1:0] hold_q;
-  reg  [HoldW-1:0] hold_d;
-  wire [SyncW-1:0] sync_out_q;
-  wire [      2:0] reg_err;
+  wire [      ResW-1:0] reserved_d;
+  wire [        ResW:0] used;
+  wire [        ResW:0] space;
+  wire [     HoldW-1:0] hold_q;
+  reg  [     HoldW-1:0] hold_d;
+  wire [     SyncW-1:0] sync_out_q;
+  wire                  ack_q;
+  wire [RSF_HELD_W-1:0] drain_q;
+  wire [           3:0] reg_err;
 
   assign reserved_d = clear ? {ResW{1'b0}} : reserved_q + res_add - res_release;
 
@@ -81,10 +83,26 @@ module rsf_crd_space (
       .err  (reg_err[0])
   );
 
+  // The answer and the draining count of rob are taken into a flop first,
+  // because the credit space feeds the grant decision late in s2. Both lag
+  // by the same cycle, so the hold is released only once the drain count
+  // that replaces it is in.
+  rsf_preg #(
+      .WIDTH(1 + RSF_HELD_W)
+  ) u_rob (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({rob_sync_ack_valid, rob_drain_cells}),
+      .q    ({ack_q, drain_q}),
+      .err  (reg_err[3])
+  );
+
   // hold of the window under sync: {busy, window, cells}
   always @* begin
     hold_d = hold_q;
-    if (rob_sync_ack_valid) begin
+    if (ack_q) begin
       hold_d = {HoldW{1'b0}};
     end
     if (sync_start) begin
@@ -110,7 +128,7 @@ module rsf_crd_space (
   assign sync_busy = hold_q[HoldW-1];
 
   assign used = {1'b0, reserved_q} + (sync_busy ? {1'b0, hold_q[ResW-1:0]} : {(ResW + 1) {1'b0}}) +
-                {{(ResW + 1 - RSF_HELD_W) {1'b0}}, rob_drain_cells};
+                {{(ResW + 1 - RSF_HELD_W) {1'b0}}, drain_q};
   assign space = RSF_ROB_CELLS[ResW:0] - {{(ResW + 1 - RSF_PART_W) {1'b0}}, csr_sched_part};
   assign room = (space > used) ? space[ResW-1:0] - used[ResW-1:0] : {ResW{1'b0}};
 

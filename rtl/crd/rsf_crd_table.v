@@ -68,7 +68,13 @@ module rsf_crd_table #(
   wire [       1:0] ram_single;
   wire [WORD_W-1:0] word_q;
   wire [ HistW-1:0] w1_q;
+
+  // The index and write bit of the oldest word are read only by the
+  // testbenches.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ HistW-1:0] w2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire              s3_write;
   wire [ IDX_W-1:0] s3_idx;
   wire [WORD_W-1:0] s3_word;
@@ -79,7 +85,10 @@ module rsf_crd_table #(
   wire              check;
   wire              zero;
   wire [ IDX_W-1:0] cur_idx;
-  wire [       4:0] reg_err;
+  wire [ IDX_W-1:0] s1_idx;
+  wire [       2:0] fwd_d;
+  wire [       2:0] fwd_q;
+  wire [       6:0] reg_err;
 
   // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -240,31 +249,66 @@ module rsf_crd_table #(
       .err  (reg_err[1])
   );
 
+  // The forwarding matches of the request entering s2 are taken in s1, one
+  // cycle early, so that s2 only selects. The word in s2 moves to s3 and the
+  // two written words move down by one in the same cycle.
+  assign s1_idx = s1_q[ARG_W+:IDX_W];
+  assign fwd_d = {
+    s2_q[ReqW-1] && (cur_idx == s1_idx),
+    s3_write && (s3_idx == s1_idx),
+    w1_q[HistW-1] && (w1_q[WORD_W+:IDX_W] == s1_idx)
+  };
+
+  rsf_preg #(
+      .WIDTH(3)
+  ) u_fwd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (fwd_d),
+      .q    (fwd_q),
+      .err  (reg_err[5])
+  );
+
   // forwarding, newest first
   always @* begin
     if (zero) begin
       cur_word = {WORD_W{1'b0}};
-    end else if (s3_q[HistW-1] && (s3_q[WORD_W+:IDX_W] == cur_idx)) begin
-      cur_word = s3_q[WORD_W-1:0];
-    end else if (w1_q[HistW-1] && (w1_q[WORD_W+:IDX_W] == cur_idx)) begin
+    end else if (fwd_q[2] && s3_write) begin
+      cur_word = s3_word;
+    end else if (fwd_q[1]) begin
       cur_word = w1_q[WORD_W-1:0];
-    end else if (w2_q[HistW-1] && (w2_q[WORD_W+:IDX_W] == cur_idx)) begin
+    end else if (fwd_q[0]) begin
       cur_word = w2_q[WORD_W-1:0];
     end else begin
       cur_word = word_q;
     end
   end
 
-  // write-back stage and the two words already written
+  // write-back stage, with its parity apart from the two words already
+  // written because its next value comes late in the cycle
   rsf_preg #(
-      .WIDTH(3 * HistW + SIDE_W)
+      .WIDTH(HistW + SIDE_W)
+  ) u_s3 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({side_d, wr_en, cur_idx, wr_word}),
+      .q    ({side_q, s3_q}),
+      .err  (reg_err[6])
+  );
+
+  rsf_preg #(
+      .WIDTH(2 * HistW)
   ) u_hist (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({side_d, wr_en, cur_idx, wr_word, s3_q, w1_q}),
-      .q    ({side_q, s3_q, w1_q, w2_q}),
+      .d    ({s3_q, w1_q}),
+      .q    ({w1_q, w2_q}),
       .err  (reg_err[2])
   );
 
