@@ -171,7 +171,7 @@ goes out while a guaranteed window waits.
    * - After four refresh periods of silence the peer is lost. Its packets are
        dropped and counted as ``ING_FLUSH``, its credit is released, and
        traffic to the other peers keeps its throughput.
-     - planned: ``crd_peer_lost``
+     - ``crd_peer_lost``
    * - Start-up with skewed planes and duplicated, reordered sync requests.
        No window is rewound and nothing is dropped. An older and then a newer
        copy of a sync to the same session end in the same state.
