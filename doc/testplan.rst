@@ -185,7 +185,7 @@ goes out while a guaranteed window waits.
      - ``crd_idle_reclaim``
    * - A sync arriving with cells still in flight waits until ``freed``
        reaches its ``next_seq``. Nothing is dropped.
-     - planned: ``crd_deferred_sync``
+     - ``crd_deferred_sync``
    * - A grant from a reset endpoint's old life arrives after its quiet
        period has started and is dropped. No flow syncs from it.
      - planned: ``crd_quiet_drops_old``

@@ -533,8 +533,12 @@ class crd_env;
           fail($sformatf("window %0d synced to %0d, request carried %0d", w, s, exp_sync_seq[w][0]));
         void'(exp_sync_seq[w].pop_front());
         void'(exp_sync_due[w].pop_front());
-        if (!vif.crd_win_upd_valid || int'(vif.crd_win_upd_win) != w || !vif.crd_win_upd_synced
-            || int'(vif.crd_win_upd_limit) != s)
+        // A deferred sync at the limit changes none of rob's fields and needs no update.
+        if (vif.crd_win_upd_valid && int'(vif.crd_win_upd_win) == w) begin
+          if (!vif.crd_win_upd_synced || int'(vif.crd_win_upd_limit) != s)
+            fail($sformatf("sync of window %0d to %0d with window update limit %0d synced %0d", w, s,
+                           vif.crd_win_upd_limit, vif.crd_win_upd_synced));
+        end else if (!(syn_obs[w] && lim_obs[w] == s && next_obs[w] == s))
           fail($sformatf("sync of window %0d without its window update", w));
       end else if (!win_applied[w]) begin
         // an unsynced window hands its reservation back to rob
