@@ -178,7 +178,7 @@ goes out while a guaranteed window waits.
      - ``crd_sync_copies``
    * - A resync echoing an old epoch is ignored. A resync for the current
        epoch is followed by exactly one sync and no data loss.
-     - planned: ``crd_resync_epoch``
+     - ``crd_resync_epoch``
    * - With ``SCHED_PART`` at 384, 33 idle flows hold 99 cells. A 2,048-byte
        packet from another source is granted within two refresh periods, and
        no cell in flight is lost.
