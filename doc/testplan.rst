@@ -188,7 +188,7 @@ goes out while a guaranteed window waits.
      - ``crd_deferred_sync``
    * - A grant from a reset endpoint's old life arrives after its quiet
        period has started and is dropped. No flow syncs from it.
-     - planned: ``crd_quiet_drops_old``
+     - ``crd_quiet_drops_old``
    * - A source left with one cell of credit starts a packet whose completion
        grant rounds up past a grant unit, and the window bound holds.
      - ``crd_completion_misaligned``

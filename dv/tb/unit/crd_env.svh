@@ -29,6 +29,8 @@ class crd_env;
   int peer_ctl_min;
   int peer_ctl_max;
   bit verbose;
+  // model the quiet period, in which the unit drops every cell but announcements
+  bit quiet_drop;
   // cells taken for a held peer wait here in take order until the test delivers them
   bit hold_peer[RSF_NUM_EP];
   crd_flight held[$];
@@ -181,6 +183,7 @@ class crd_env;
     peer_ctl_min = 64;
     peer_ctl_max = 300;
     verbose = $test$plusargs("verbose");
+    quiet_drop = 0;
     for (int p = 0; p < RSF_NUM_EP; p++) begin
       peers[p] = new(this, p);
       tx_seq[p] = 0;
@@ -371,6 +374,7 @@ class crd_env;
       unsync_peer(p, 0);
       return;
     end
+    if (quiet_drop && vif.crd_quiet) return;
 
     if (trk_valid[p] && !seq_ahead(f.seq, trk_seq[p])) begin
       exp_stale++;
