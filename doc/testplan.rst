@@ -603,11 +603,24 @@ Registers and reset
    * - ``INT_STATUS`` is write-1-to-clear, ``irq`` follows it, and unmapped
        addresses give ``pslverr`` on read and write.
      - ``top_regs``
-   * - Access type and ``pslverr`` of every register.
-     - planned: ``csr_map``
-   * - Each row of the requests-that-meet table of the interface
-       specification.
-     - planned: ``csr_collisions``
+   * - Every register sits at its offset in ``rsf_regs.vh`` and
+       ``sw/rsf_regs.h`` with its reset value, access type, field width and
+       output port. Partial strobes, holes and unaligned offsets are refused
+       with ``pslverr`` and change nothing, and each counter and interrupt
+       bit follows its own source.
+     - ``csr_map``
+   * - The register rows of the requests-that-meet table. A counter write
+       and a counted event, an ``INT_STATUS`` clear and a new event, and a
+       ``COMMIT`` write and a boundary are tried at offsets of -6 to +3
+       cycles around the access cycle. A shadow write near the boundary
+       that applies a commit is refused or taken consistently, and a
+       ``CAL_CTRL.ARM`` written in the boundary cycle is not yet seen by the
+       calendar.
+     - ``csr_collisions``
+   * - The calendar rows of the requests-that-meet table (``TB_CTRL.ARM``
+       and a pulse, a calendar access and the look-ahead read, a calendar
+       access while a swap is armed), with rsf_cal behind rsf_csr.
+     - planned: ``csr_cal_collisions``
    * - One endpoint is reset under traffic. An APB read and an AXI beat are
        offered in the first cycle after reset. The read completes,
        ``s_axis_tready`` stays low while disabled, and traffic resumes after

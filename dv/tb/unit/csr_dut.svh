@@ -70,6 +70,7 @@ logic        sm_latent;
 int          errors = 0;
 logic [31:0] read_data;
 logic        read_error;
+int          wait_cycles;
 
 always #5 clk = ~clk;
 
@@ -158,7 +159,11 @@ task automatic transfer(bit write, logic [15:0] addr, logic [31:0] data, logic [
   pstrb = write ? strobes : 4'h0;
   @(negedge clk);
   penable = 1'b1;
-  do @(posedge clk); while (!pready);
+  wait_cycles = -1;
+  do begin
+    @(posedge clk);
+    wait_cycles++;
+  end while (!pready);
   read_data  = prdata;
   read_error = pslverr;
   @(negedge clk);
