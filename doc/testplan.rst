@@ -168,9 +168,12 @@ goes out while a guaranteed window waits.
        the same source to other peers, and all other traffic, is still
        delivered.
      - ``top_dead_peer``
-   * - After four refresh periods of silence the peer is lost. Its packets are
-       dropped and counted as ``ING_FLUSH``, its credit is released, and
-       traffic to the other peers keeps its throughput.
+   * - A peer that falls silent is counted lost after six refresh ticks of
+       ``REFRESH - 63`` cycles, and no earlier than five. Every window of it
+       that held credit sends rob a sync to its limit, the credit goes back to
+       the windows of the live peers, no packet toward the lost peer is
+       started, and traffic with the live peers goes on. The ``ING_FLUSH``
+       count of its queued packets is left to the top level.
      - ``crd_peer_lost``
    * - Start-up with skewed planes and duplicated, reordered sync requests.
        No window is rewound and nothing is dropped. An older and then a newer
