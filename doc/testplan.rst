@@ -620,10 +620,16 @@ Registers and reset
        ``CAL_CTRL.ARM`` written in the boundary cycle is not yet seen by the
        calendar.
      - ``csr_collisions``
-   * - The calendar rows of the requests-that-meet table (``TB_CTRL.ARM``
-       and a pulse, a calendar access and the look-ahead read, a calendar
-       access while a swap is armed), with rsf_cal behind rsf_csr.
-     - planned: ``csr_cal_collisions``
+   * - With rsf_cal behind rsf_csr, ``TB_CTRL.ARM`` and ``CAL_CTRL.ARM`` are
+       written in a boundary cycle, one cycle before and after it, and 40
+       cycles before it. An arm written in the boundary cycle or later is
+       taken at the following boundary, one written 40 cycles before is
+       taken at that boundary, and a load puts ``TB_LOAD`` on the timebase
+       in its boundary cycle.
+     - ``csr_cal_collisions``
+   * - A calendar access that meets the look-ahead read waits for it, and a
+       calendar access while a swap is armed lands in exactly one bank.
+     - planned: ``csr_cal_access``
    * - One endpoint is reset under traffic. An APB read and an AXI beat are
        offered in the first cycle after reset. The read completes,
        ``s_axis_tready`` stays low while disabled, and traffic resumes after
