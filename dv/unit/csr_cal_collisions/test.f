@@ -1,3 +1,4 @@
++incdir+dv/tb/unit
 -f rtl/lib.f
 rtl/csr/rsf_csr_cnt.v
 rtl/csr/rsf_csr_irq.v
