@@ -627,9 +627,12 @@ Registers and reset
        taken at that boundary, and a load puts ``TB_LOAD`` on the timebase
        in its boundary cycle.
      - ``csr_cal_collisions``
-   * - A calendar access that meets the look-ahead read waits for it, and a
-       calendar access while a swap is armed lands in exactly one bank.
-     - planned: ``csr_cal_access``
+   * - Random calendar reads and writes over two superframes, with rsf_cal
+       behind rsf_csr, complete within 32 cycles with the right data while
+       every look-ahead entry stays right. Writes to one entry through an
+       armed swap leave the old shadow bank holding a prefix of them and the
+       new one the last.
+     - ``csr_cal_access``
    * - One endpoint is reset under traffic. An APB read and an AXI beat are
        offered in the first cycle after reset. The read completes,
        ``s_axis_tready`` stays low while disabled, and traffic resumes after
