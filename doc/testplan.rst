@@ -613,12 +613,12 @@ Registers and reset
        bit follows its own source.
      - ``csr_map``
    * - The register rows of the requests-that-meet table. A counter write
-       and a counted event, an ``INT_STATUS`` clear and a new event, and a
-       ``COMMIT`` write and a boundary are tried at offsets of -6 to +3
-       cycles around the access cycle. A shadow write near the boundary
-       that applies a commit is refused or taken consistently, and a
-       ``CAL_CTRL.ARM`` written in the boundary cycle is not yet seen by the
-       calendar.
+       and a counted event, and an ``INT_STATUS`` clear and a new event, are
+       tried at offsets of -6 to +3 cycles around the access cycle, and a
+       ``COMMIT`` write and a boundary at -3 to +3. A read next to an event
+       loses no count, a shadow write near the boundary that applies a
+       commit is refused or taken consistently, and a ``CAL_CTRL.ARM``
+       written in the boundary cycle is not yet seen by the calendar.
      - ``csr_collisions``
    * - With rsf_cal behind rsf_csr, ``TB_CTRL.ARM`` and ``CAL_CTRL.ARM`` are
        written in a boundary cycle, one cycle before and after it, and 40
