@@ -1464,7 +1464,11 @@ after a completion grant has driven it below one unit.
 
 The reserved space lives in ``rsf_crd_space`` as one register, changed only
 in s2: a grant adds to it,
-and a free, a sync or a drop takes the window's ``limit - freed`` out. A sync
+and a free, a sync or a drop takes the window's ``limit - freed`` out. A
+disable is a drop of every window. The scan after it takes each window's
+reservation out as it unsyncs the word, so the register matches the sum over
+the windows in every cycle, and requests still in the pipeline when the
+endpoint is disabled are charged and released like any other. A sync
 moves the old reservation into a hold register that stays charged until rob
 answers, and ``rob_drain_cells`` takes over from there. The space left for a
 grant is ``512 - SCHED_PART`` less the reserved space, the hold and the

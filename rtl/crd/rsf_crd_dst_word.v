@@ -314,6 +314,7 @@ module rsf_crd_dst_word (
         s2_new[FreedLo+:RSF_SEQ_W] = cur_limit;
         s2_new[DeficitLo+:DeficitW] = {DeficitW{1'b0}};
         s2_new[RobEpochLo+:RSF_EPOCH_W] = cur_rob_epoch + 1'b1;
+        res_release = held[ResW-1:0];
       end
       OpLane: begin
         if (lane_on && lane_sync_req) begin

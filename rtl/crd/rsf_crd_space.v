@@ -69,7 +69,7 @@ module rsf_crd_space (
   wire [RSF_HELD_W-1:0] drain_q;
   wire [           3:0] reg_err;
 
-  assign reserved_d = clear ? {ResW{1'b0}} : reserved_q + res_add - res_release;
+  assign reserved_d = reserved_q + res_add - res_release;
 
   rsf_preg #(
       .WIDTH(ResW)
