@@ -29,7 +29,7 @@ module rsf_crd_sva #(
     input logic              ecc2_flag,
 
     // destination pipeline
-    input logic              dst_scan,
+    input logic              init_scan,
     input logic [ RES_W-1:0] reserved,
     input logic              sync_busy,
     input logic              s3_write,
@@ -95,11 +95,12 @@ module rsf_crd_sva #(
         s3_word[SEQ_W+:SEQ_W]
     );
 
-  // The scan after reset or disable writes its last words three cycles after
-  // it ends.
+  // The scan after reset writes its last words three cycles after it ends.
+  // The scan after a disable drops every window's reservation in s2 like any
+  // other drop, so the sum holds through it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scan_tail_q <= 3'd7;
-    else if (dst_scan) scan_tail_q <= 3'd4;
+    else if (init_scan) scan_tail_q <= 3'd4;
     else if (scan_tail_q != 3'd0) scan_tail_q <= scan_tail_q - 1'b1;
   end
 
@@ -181,7 +182,7 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .rob_sync_ack_valid(rob_sync_ack_valid),
     .rob_drain_cells   (rob_drain_cells),
     .ecc2_flag         (crd_chk[5]),
-    .dst_scan          (u_dst.scan_active),
+    .init_scan         (u_dst.scan_active && u_dst.scan_init),
     .reserved          (u_dst.reserved_q),
     .sync_busy         (u_dst.sync_busy),
     .s3_write          (u_dst.s3_write),
