@@ -154,7 +154,10 @@ Window updates (rsf_crd to rsf_rob)
    ``crd_win_upd_src_next`` and ``crd_win_upd_synced``, at most one per
    cycle and without backpressure. rsf_rob keeps its own copy of these
    fields. A copy that lags is safe, because a source can only use a new
-   limit after the grant has crossed the fabric.
+   limit after the grant has crossed the fabric. A request that is answered
+   with ``gnt_resync`` (window not synced, or ``next_seq`` ahead of
+   ``limit``) leaves the window's reported ``next_seq`` as it was and sends
+   no update, so rob never sees a ``next_seq`` past the limit.
 
 Sync (rsf_crd and rsf_rob)
    rsf_crd sends ``crd_sync_valid`` with ``crd_sync_win``, ``crd_sync_seq``
@@ -1099,7 +1102,7 @@ Measured figures are in the README (``top_fault_campaign`` and
      - Every ``rsf_preg``, in every unit and in rsf_sm itself
      - ``PARITY``
      - yes
-     - 1 cycle after the flip
+     - 1 cycle after the flip, 2 in rsf_crd, which registers its flag
    * - FSM code
      - Unit state of rsf_ing and rsf_crd, plane health, control-cell
        transmitter, resequencer flush, reassembly fetch
@@ -1324,7 +1327,9 @@ Pipeline
    * - s1
      - The word leaves the RAM. SECDED decodes it straight into the flag
        flops (``crd_chk`` ECC1 and ECC2 one cycle later) and into the word
-       register, corrected.
+       register, corrected. The index is compared with those of the words
+       in s2, s3 and the newest written word, and the matches are
+       registered for s2.
    * - s2
      - The word is replaced by the newest of the three words still in s3 or
        just written, if one has the same index, and the new word is
@@ -1336,10 +1341,15 @@ Pipeline
 
 Both pipelines take their scans, the four steps of a peer unsync and the
 lanes of the queued control cell from one shared block, ``rsf_crd_feed``.
-The table stage (read, SECDED check, word register, forwarding and
-write-back) is ``rsf_crd_table`` in both pipelines, with the window word
-split over two RAMs on the destination side, and each lane table is an
-``rsf_crd_lanes``.
+The request stages, the refresh counter and the table stage (read, SECDED
+check, word register, forwarding and write-back) are ``rsf_crd_table`` in
+both pipelines, with the window word split over two RAMs on the destination
+side, and each lane table is an ``rsf_crd_lanes``. Each pipeline has its own
+arbiter (``rsf_crd_src_arb``, ``rsf_crd_dst_arb``). On the source side the
+eligible hint, the stuck marks and the request lanes of the written word are
+in ``rsf_crd_src_out``. On the destination side the window word's fields,
+the rules that change it and the window update and grant lane taken from
+the written word are in ``rsf_crd_dst_word``.
 
 The go charges the whole packet, so ``next_seq`` in the flow word is
 already the packet end while its cells are still being sent. The flow word
@@ -1441,24 +1451,41 @@ and a flag per window keeps each window in at most one of them. A window is
 put in when a request lane changes its demand, when a sync or a free leaves
 it with demand, and by the refresh scan. A visit that leaves demand puts the
 window back at the tail, so a window that is blocked by its window bound or
-by credit space goes round and round. After such a blocked GC visit one BE
-window is visited, so a stuck GC window cannot stop the BE tier, while a GC
-window short of tokens or deficit keeps its place ahead of BE. The grant decision itself
-is ``rsf_crd_grant``, with the rules of the interface specification.
+by credit space goes round and round. The push leaves a flop one cycle after
+s2, because the list write behind it does not fit in the compute cycle.
+After such a blocked GC visit one BE window is visited, so a stuck GC window
+cannot stop the BE tier, while a GC window short of tokens or deficit keeps
+its place ahead of BE. The grant decision itself is ``rsf_crd_grant``, with
+the rules of the interface specification. A visit
+makes at most one grant, either a completion grant or a single 4-cell extra
+unit, so a window with a long backlog gets one unit per round of its tier.
+With a quantum of four cells or more, the deficit holds a window back only
+after a completion grant has driven it below one unit.
 
 The reserved space lives in ``rsf_crd_space`` as one register, changed only
 in s2: a grant adds to it,
-and a free, a sync or a drop takes the window's ``limit - freed`` out. A sync
+and a free, a sync or a drop takes the window's ``limit - freed`` out. A
+disable is a drop of every window. The scan after it takes each window's
+reservation out as it unsyncs the word, so the register matches the sum over
+the windows in every cycle, and requests still in the pipeline when the
+endpoint is disabled are charged and released like any other. A sync
 moves the old reservation into a hold register that stays charged until rob
 answers, and ``rob_drain_cells`` takes over from there. The space left for a
 grant is ``512 - SCHED_PART`` less the reserved space, the hold and the
-draining cells.
+draining cells. The answer and ``rob_drain_cells`` are registered together
+on the way in, so the hold is released in the same cycle in which the
+draining count that replaces it is used. The token bucket likewise takes a
+grant out one cycle after s2 and holds it back from the tokens offered until
+then, so a visit in the next cycle never spends it again.
 
 Message block
 ~~~~~~~~~~~~~
 
-The receive side is ``rsf_crd_rx``. A received control cell is checked
-against the newest control sequence of its peer, and an accepted one is reported as a peer mask update and put in a
+The receive side is ``rsf_crd_rx``. A received control cell is registered as
+it arrives and checked in the next cycle against the newest control sequence
+of its peer. The register keeps only what the check and the lanes use (26 bits
+of header, restart bit and masks, and 232 bits of lanes), not the whole
+496-bit body. An accepted cell is reported as a peer mask update and put in a
 4-cell lane queue. A cell leaves the queue when both pipelines have taken its
 valid lanes, at one lane per cycle each. Outgoing cells are one pending bit
 per peer, picked round robin once 32 cycles have passed since that peer's
@@ -1481,36 +1508,49 @@ until nine hold-off ticks have passed, which is at least half and at most
 Size
 ~~~~
 
-``make synth`` with ``RSF_TOP=rsf_crd`` and a file list of the library and
-the credit unit gives the figures below, with the tables on nine 64x32
-two-port macros. They were taken before the table stage, the credit space
-and the receive side became modules of their own and before the flow and
-window words grew by one bit each, and have not been taken again since.
+``make synth RSF_TOP=rsf_crd`` gives the figures below for the credit unit
+alone, with the tables on nine 64x32 two-port macros. Cells are counted after
+fanout repair, and the buffers that the repair places outside the units are
+in the row of rsf_crd itself.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 15 15 30
 
    * - Part
      - Cells
      - Flip-flops
-   * - rsf_crd
-     - 26,258
-     - 4,747
+     - Worst setup slack (slow corner)
+   * - rsf_crd (own logic and repair buffers)
+     - 1,679
+     - 0
+     - 3.8 ns
    * - rsf_crd_msg
-     - 8,545
-     - 1,932
-   * - rsf_crd_dst with rsf_crd_grant and rsf_crd_feed (5 macros)
-     - 7,575
-     - 888
-   * - rsf_crd_src with rsf_crd_feed (4 macros)
-     - 5,720
-     - 983
+     - 12,073
+     - 2,246
+     - -1.8 ns
+   * - rsf_crd_dst (5 macros)
+     - 8,925
+     - 933
+     - -1.3 ns
+   * - rsf_crd_src (4 macros)
+     - 8,149
+     - 1,091
+     - 1.6 ns
    * - rsf_crd_sched
-     - 4,172
-     - 917
+     - 6,285
+     - 1,053
+     - -0.1 ns
+   * - Whole unit
+     - 37,265
+     - 5,352
+     - -1.8 ns
 
-The timing report of that netlist is not yet meaningful. Its worst paths
-start at the endpoint state register and cross nets with a few hundred loads
-(one in the message block drives 238 and takes 18 ns alone), which Yosys
-leaves unbuffered, so they wait for the buffering of the layout flow.
+The slack was -10.8 ns before the forwarding matches moved to s1 and the
+scheduler push, the token spend and rob's answer and draining count were
+registered, and -6.9 ns before the received control cell and the parity
+flag were registered. The worst path now starts at the read port of the
+destination lane table, runs through its SECDED correction and ends in the
+parity of the outgoing cell body in ``rsf_crd_msg``. About 6 ns of it is
+spent on four nets that the repair left on small gates (an ``inv_1`` drives
+0.29 pF), so the figure depends on where the repair places its buffers.

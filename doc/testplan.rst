@@ -168,27 +168,30 @@ goes out while a guaranteed window waits.
        the same source to other peers, and all other traffic, is still
        delivered.
      - ``top_dead_peer``
-   * - After four refresh periods of silence the peer is lost. Its packets are
-       dropped and counted as ``ING_FLUSH``, its credit is released, and
-       traffic to the other peers keeps its throughput.
-     - planned: ``crd_peer_lost``
+   * - A peer that falls silent is counted lost after six refresh ticks of
+       ``REFRESH - 63`` cycles, and no earlier than five. Every window of it
+       that held credit sends rob a sync to its limit, the credit goes back to
+       the windows of the live peers, no packet toward the lost peer is
+       started, and traffic with the live peers goes on. The ``ING_FLUSH``
+       count of its queued packets is left to the top level.
+     - ``crd_peer_lost``
    * - Start-up with skewed planes and duplicated, reordered sync requests.
        No window is rewound and nothing is dropped. An older and then a newer
        copy of a sync to the same session end in the same state.
      - ``crd_sync_copies``
    * - A resync echoing an old epoch is ignored. A resync for the current
        epoch is followed by exactly one sync and no data loss.
-     - planned: ``crd_resync_epoch``
+     - ``crd_resync_epoch``
    * - With ``SCHED_PART`` at 384, 33 idle flows hold 99 cells. A 2,048-byte
        packet from another source is granted within two refresh periods, and
        no cell in flight is lost.
      - ``crd_idle_reclaim``
    * - A sync arriving with cells still in flight waits until ``freed``
        reaches its ``next_seq``. Nothing is dropped.
-     - planned: ``crd_deferred_sync``
+     - ``crd_deferred_sync``
    * - A grant from a reset endpoint's old life arrives after its quiet
        period has started and is dropped. No flow syncs from it.
-     - planned: ``crd_quiet_drops_old``
+     - ``crd_quiet_drops_old``
    * - A source left with one cell of credit starts a packet whose completion
        grant rounds up past a grant unit, and the window bound holds.
      - ``crd_completion_misaligned``
@@ -603,11 +606,33 @@ Registers and reset
    * - ``INT_STATUS`` is write-1-to-clear, ``irq`` follows it, and unmapped
        addresses give ``pslverr`` on read and write.
      - ``top_regs``
-   * - Access type and ``pslverr`` of every register.
-     - planned: ``csr_map``
-   * - Each row of the requests-that-meet table of the interface
-       specification.
-     - planned: ``csr_collisions``
+   * - Every register sits at its offset in ``rsf_regs.vh`` and
+       ``sw/rsf_regs.h`` with its reset value, access type, field width and
+       output port. Partial strobes, holes and unaligned offsets are refused
+       with ``pslverr`` and change nothing, and each counter and interrupt
+       bit follows its own source.
+     - ``csr_map``
+   * - The register rows of the requests-that-meet table. A counter write
+       and a counted event, and an ``INT_STATUS`` clear and a new event, are
+       tried at offsets of -6 to +3 cycles around the access cycle, and a
+       ``COMMIT`` write and a boundary at -3 to +3. A read next to an event
+       loses no count, a shadow write near the boundary that applies a
+       commit is refused or taken consistently, and a ``CAL_CTRL.ARM``
+       written in the boundary cycle is not yet seen by the calendar.
+     - ``csr_collisions``
+   * - With rsf_cal behind rsf_csr, ``TB_CTRL.ARM`` and ``CAL_CTRL.ARM`` are
+       written in a boundary cycle, one cycle before and after it, and 40
+       cycles before it. An arm written in the boundary cycle or later is
+       taken at the following boundary, one written 40 cycles before is
+       taken at that boundary, and a load puts ``TB_LOAD`` on the timebase
+       in its boundary cycle.
+     - ``csr_cal_collisions``
+   * - Random calendar reads and writes over two superframes, with rsf_cal
+       behind rsf_csr, complete within 32 cycles with the right data while
+       every look-ahead entry stays right. Writes to one entry through an
+       armed swap leave the old shadow bank holding a prefix of them and the
+       new one the last.
+     - ``csr_cal_access``
    * - One endpoint is reset under traffic. An APB read and an AXI beat are
        offered in the first cycle after reset. The read completes,
        ``s_axis_tready`` stays low while disabled, and traffic resumes after

@@ -29,6 +29,8 @@ class crd_env;
   int peer_ctl_min;
   int peer_ctl_max;
   bit verbose;
+  // model the quiet period, in which the unit drops every cell but announcements
+  bit quiet_drop;
   // cells taken for a held peer wait here in take order until the test delivers them
   bit hold_peer[RSF_NUM_EP];
   crd_flight held[$];
@@ -181,6 +183,7 @@ class crd_env;
     peer_ctl_min = 64;
     peer_ctl_max = 300;
     verbose = $test$plusargs("verbose");
+    quiet_drop = 0;
     for (int p = 0; p < RSF_NUM_EP; p++) begin
       peers[p] = new(this, p);
       tx_seq[p] = 0;
@@ -371,6 +374,7 @@ class crd_env;
       unsync_peer(p, 0);
       return;
     end
+    if (quiet_drop && vif.crd_quiet) return;
 
     if (trk_valid[p] && !seq_ahead(f.seq, trk_seq[p])) begin
       exp_stale++;
@@ -533,8 +537,12 @@ class crd_env;
           fail($sformatf("window %0d synced to %0d, request carried %0d", w, s, exp_sync_seq[w][0]));
         void'(exp_sync_seq[w].pop_front());
         void'(exp_sync_due[w].pop_front());
-        if (!vif.crd_win_upd_valid || int'(vif.crd_win_upd_win) != w || !vif.crd_win_upd_synced
-            || int'(vif.crd_win_upd_limit) != s)
+        // A deferred sync at the limit changes none of rob's fields and needs no update.
+        if (vif.crd_win_upd_valid && int'(vif.crd_win_upd_win) == w) begin
+          if (!vif.crd_win_upd_synced || int'(vif.crd_win_upd_limit) != s)
+            fail($sformatf("sync of window %0d to %0d with window update limit %0d synced %0d", w, s,
+                           vif.crd_win_upd_limit, vif.crd_win_upd_synced));
+        end else if (!(syn_obs[w] && lim_obs[w] == s && next_obs[w] == s))
           fail($sformatf("sync of window %0d without its window update", w));
       end else if (!win_applied[w]) begin
         // an unsynced window hands its reservation back to rob
