@@ -8,15 +8,16 @@ PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
 MODELS := $(wildcard dv/model/*.m)
 BUILD := build
 
-.PHONY: all ci lint lint-top lint-lib test test-pdk elab audit model mutants mutants-ci synth gls pnr clean
+.PHONY: all ci lint lint-top lint-lib test test-pdk coverage elab audit model mutants mutants-ci synth gls pnr clean
 
 all: ci
 
 # Lint and elab take one core each beside the tests, which size themselves
-# to every core. The deliberate faults follow once the tests are done.
+# to every core. Coverage and the deliberate faults follow once the tests are done.
 ci:
 	status=0; \
 	$(MAKE) -j3 --output-sync=target lint test elab || status=1; \
+	$(MAKE) coverage || status=1; \
 	$(MAKE) mutants-ci || status=1; \
 	exit $$status
 
@@ -40,6 +41,12 @@ lint-lib:
 
 test:
 	scripts/run_tests.sh $(T)
+
+# RTL line and branch coverage over every test with the cover points of the
+# test plan, target 90%, exclusions with their reasons in dv/coverage_exclusions.tsv
+coverage:
+	mkdir -p $(BUILD)
+	TEST_OUT=$(BUILD)/coverage scripts/coverage.sh
 
 # the RAM wrappers' macro tilings against the PDK's SRAM models, outside CI
 test-pdk:

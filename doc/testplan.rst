@@ -690,6 +690,68 @@ cycle. A failed property fails the test.
      - FIFO order and count, no write of one address on both RAM ports,
        one-hot grant.
 
+Coverage
+========
+
+``make coverage`` builds every test again with Verilator's line and branch
+counters, runs the whole list and merges the results with
+``verilator_coverage``. Only files under ``rtl/`` count, and ``lcov``
+reports the totals. The target is 90% of lines and of branches. A file or
+line left out of the figure is listed in ``dv/coverage_exclusions.tsv`` with
+its reason. The check fails when a test leaves no coverage data, and when a
+figure is below target or a cover point below is never hit, unless
+``coverage`` is listed in ``dv/known_failures.list``.
+
+The cover points sit in ``dv/tb/rsf_tb_cover.sv``, which watches the pins of
+the four endpoints and the plane model in every top-level test. Each is a
+``cover property`` and must be hit at least once over the whole list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``cp_seq_wrap``
+     - A flow's sequence wraps at a destination: a credit cell with a
+       sequence below 64 arrives after one of the top 64 values.
+   * - ``cp_sched_plane_0`` to ``cp_sched_plane_3``
+     - A scheduled cell arrives on each plane.
+   * - ``cp_sched_stamp_wrap``
+     - A scheduled cell arrives with a stamp within 4,096 of the 24-bit wrap.
+   * - ``cp_swap_in_flight``
+     - A superframe pulse, and so a possible calendar swap, comes less than
+       256 cycles after a scheduled cell left its source, so the cell is
+       still in flight.
+   * - ``cp_plane_dies_mid_packet``
+     - A plane dies while a packet has cells on it and its last cell is not
+       yet sent.
+   * - ``cp_link_dies_mid_packet``
+     - The same for one plane's link to the destination.
+   * - ``cp_two_planes_down``
+     - A packet beat is delivered while two planes are dead.
+   * - ``cp_grant_resync``, ``cp_sync_request``, ``cp_restart_announced``
+     - A control cell carries a resync grant, a sync request or a restart
+       announcement.
+   * - ``cp_ctrl_lost``
+     - The plane model drops a control cell, so a grant or request is lost.
+   * - ``cp_reset_in_traffic``
+     - An endpoint enters reset within 256 cycles of traffic on its host
+       ports.
+   * - ``cp_access_first_cycle``
+     - ``s_axis_tvalid`` is high in the first cycle after an endpoint's
+       reset ends.
+   * - ``cp_host_held``
+     - ``s_axis_tready`` holds a valid beat for 16 cycles.
+   * - ``cp_sink_held_sched``
+     - The host holds ``m_axis`` while the scheduled class runs.
+   * - ``cp_packet_min``, ``cp_packet_max``
+     - A 64-byte and a 2,048-byte packet are delivered.
+   * - ``cp_incast``
+     - Cells from three sources reach one destination within 64 cycles.
+   * - ``cp_fault``, ``cp_irq``
+     - ``fault`` and ``irq`` are raised.
+
 Runs outside the test list
 ==========================
 

@@ -56,8 +56,9 @@ run_one() {
   if [ "$top" != "-" ]; then
     select="+test=$name"
   fi
+  rm -f "$out/$name/coverage.dat"
   timeout "$limit" "$dir/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" $select \
-    > "$out/$name/run.log" 2>&1
+    "+verilator+coverage+file+$out/$name/coverage.dat" > "$out/$name/run.log" 2>&1
   status=$?
   if [ "$status" -eq 124 ]; then
     echo "TIMEOUT" > "$out/$name/result"

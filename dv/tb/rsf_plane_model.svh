@@ -16,6 +16,12 @@ class rsf_plane_model;
   longint last_dead_link_loss = -1;
   longint killed_cells;
 
+  // Control fields seen on the way in, for the cover points
+  longint ctrl_dropped;
+  bit seen_grant_resync;
+  bit seen_sync_request;
+  bit seen_restart;
+
   // An endpoint whose fault output is high may cut a cell short
   bit ep_silenced[TB_NUM_EP];
   longint cut_cells;
@@ -181,6 +187,16 @@ class rsf_plane_model;
     end
   endfunction
 
+  function void note_control(rsf_cell item);
+    rsf_ctl_lane_t lane;
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      lane = rsf_decode_lane(item.payload, c);
+      if (lane.gnt_valid && lane.gnt_resync) seen_grant_resync = 1;
+      if (lane.req_valid && lane.req_sync) seen_sync_request = 1;
+    end
+    if (item.payload[RSF_CTL_RESTART]) seen_restart = 1;
+  endfunction
+
   function void cell_arrived(int ep, longint now);
     rsf_cell item = new;
     int dst;
@@ -199,7 +215,9 @@ class rsf_plane_model;
     credit_owed[ep]++;
     action = sb.link_in(index, ep, item, now);
     if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CREDIT) data_in_cells++;
+    if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CTRL) note_control(item);
     if (action == 1) begin
+      if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CTRL) ctrl_dropped++;
       sb.link_lost(index, item, "injected drop");
       return;
     end

@@ -3,6 +3,7 @@
 module tb_top;
   rsf_tb_harness h ();
   tb_sched_env env ();
+  rsf_tb_cover u_cover ();
 
   // tests
   tb_top_changes u_top_changes ();

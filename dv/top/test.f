@@ -36,4 +36,5 @@ dv/top/top_split_dying/tb_top_split_dying.sv
 dv/top/top_sync_drain/tb_top_sync_drain.sv
 dv/top/top_throughput/tb_top_throughput.sv
 dv/top/top_two_planes/tb_top_two_planes.sv
+dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
