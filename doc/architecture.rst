@@ -719,8 +719,9 @@ Planes and spraying
 rsf_spr holds the four plane links. Each plane has a transmitter
 (``rsf_spr_tx``), a receiver (``rsf_spr_rx``) and an up/down state machine
 (``rsf_spr_health``). One selector (``rsf_spr_sel``) decides what every slot
-carries, with the credit packets kept in ``rsf_spr_credit``, and ``rsf_spr``
-itself builds the headers, frames control cells and hands received cells on.
+carries, with the credit packets kept in ``rsf_spr_credit`` and the mode
+change hold in ``rsf_spr_mode``, and ``rsf_spr`` itself builds the headers,
+frames control cells and hands received cells on.
 
 Every slot of plane p goes through the same short pipeline, counted from the
 slot start S at phase 4p. Because the planes are 4 cycles apart, two planes
@@ -860,8 +861,9 @@ scheduled sequence table.
    * - Cells of the selector, one transmitter, one receiver
      - 7,824, 2,309, 3,167
 
-These figures predate the split of ``rsf_spr_credit`` out of the selector
-and the plane guard, and ``make synth`` has not been run since.
+These figures predate the split of ``rsf_spr_credit`` and ``rsf_spr_mode``
+out of the selector and the plane guard, and ``make synth`` has not been run
+since.
 
 Timing grid and calendar
 ------------------------

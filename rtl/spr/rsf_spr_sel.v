@@ -79,9 +79,6 @@ module rsf_spr_sel (
   localparam integer EntryValidBit = 6;
   localparam integer CtlWaitW = 3;
   localparam [CtlWaitW-1:0] CtlWaitMax = 3'd7;
-  localparam integer ModeHoldW = 13;
-  localparam [ModeHoldW-1:0] ModeHoldCycles = 13'd4160;
-  localparam integer ModeLeftW = RSF_NUM_CLASSES * ModeHoldW;
 
   // Slot decision
   wire                          early_now;
@@ -145,7 +142,7 @@ module rsf_spr_sel (
   wire                          sched_return;
 
   // Scheduled sequence table
-  reg     [        RSF_SEQ_W:0] seq_table_q        [0:RSF_NUM_VOQ-1];
+  reg     [        RSF_SEQ_W:0] seq_table_q      [0:RSF_NUM_VOQ-1];
   wire    [    RSF_NUM_VOQ-1:0] seq_written_q;
   wire    [    RSF_NUM_VOQ-1:0] seq_written_d;
   wire    [        RSF_SEQ_W:0] seq_word;
@@ -155,16 +152,8 @@ module rsf_spr_sel (
   wire                          seq_parity_err;
 
   // Mode change hold
-  wire    [    RSF_NUM_VOQ-1:0] mode_last_sched_q;
-  reg     [    RSF_NUM_VOQ-1:0] mode_last_sched_d;
-  wire    [      ModeLeftW-1:0] mode_sched_left_q;
-  reg     [      ModeLeftW-1:0] mode_sched_left_d;
-  wire    [      ModeLeftW-1:0] mode_credit_left_q;
-  reg     [      ModeLeftW-1:0] mode_credit_left_d;
-  reg     [    RSF_NUM_VOQ-1:0] mode_credit_wait;
+  wire    [    RSF_NUM_VOQ-1:0] mode_credit_wait;
   wire                          entry_mode_wait;
-  integer                       mode_index;
-  integer                       wait_index;
 
   // Credit packet in progress
   wire                          pkt_active_q;
@@ -197,7 +186,7 @@ module rsf_spr_sel (
   wire                          pop_s4;
   wire    [         StageW-1:0] stage_s1_next;
   wire    [         StageW-1:0] stage_s2_next;
-  wire    [               10:0] err_vec;
+  wire    [                9:0] err_vec;
   integer                       open_index;
 
   // Early cycle, two before each decision
@@ -554,68 +543,20 @@ module rsf_spr_sel (
       .err  (err_vec[5])
   );
 
-  // Mode change hold. A VOQ whose head packet is of the other kind than its
-  // last cell waits until 4,160 cycles have passed since the last cell of
-  // the old kind in its class. The counters are shared by the VOQs of a
-  // class, so a VOQ may wait longer than its own cells need but never less.
-  always @* begin
-    mode_last_sched_d  = mode_last_sched_q;
-    mode_sched_left_d  = mode_sched_left_q;
-    mode_credit_left_d = mode_credit_left_q;
-    for (mode_index = 0; mode_index < RSF_NUM_CLASSES; mode_index = mode_index + 1) begin
-      if (mode_sched_left_q[mode_index*ModeHoldW+:ModeHoldW] != {ModeHoldW{1'b0}}) begin
-        mode_sched_left_d[mode_index*ModeHoldW+:ModeHoldW] =
-            mode_sched_left_q[mode_index*ModeHoldW+:ModeHoldW] - 1'b1;
-      end
-      if (mode_credit_left_q[mode_index*ModeHoldW+:ModeHoldW] != {ModeHoldW{1'b0}}) begin
-        mode_credit_left_d[mode_index*ModeHoldW+:ModeHoldW] =
-            mode_credit_left_q[mode_index*ModeHoldW+:ModeHoldW] - 1'b1;
-      end
-    end
-    if (take_sched) begin
-      mode_last_sched_d[sched_voq_q] = 1'b1;
-      mode_sched_left_d[sched_voq_q[RSF_CLASS_W-1:0]*ModeHoldW+:ModeHoldW] = ModeHoldCycles;
-    end
-    if (take_data) begin
-      mode_last_sched_d[pkt_voq_q] = 1'b0;
-      mode_credit_left_d[pkt_voq_q[RSF_CLASS_W-1:0]*ModeHoldW+:ModeHoldW] = ModeHoldCycles;
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_VOQ)
-  ) u_mode_last (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (mode_last_sched_d),
-      .q    (mode_last_sched_q),
-      .err  (err_vec[9])
+  // Mode change hold
+  rsf_spr_mode u_mode (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sm_latent  (sm_latent),
+      .take_sched (take_sched),
+      .sched_voq  (sched_voq_q),
+      .take_data  (take_data),
+      .data_voq   (pkt_voq_q),
+      .entry_voq  (entry_voq),
+      .credit_wait(mode_credit_wait),
+      .entry_wait (entry_mode_wait),
+      .err        (err_vec[9])
   );
-
-  rsf_preg #(
-      .WIDTH(2 * ModeLeftW)
-  ) u_mode_left (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ({mode_sched_left_d, mode_credit_left_d}),
-      .q    ({mode_sched_left_q, mode_credit_left_q}),
-      .err  (err_vec[10])
-  );
-
-  always @* begin
-    for (wait_index = 0; wait_index < RSF_NUM_VOQ; wait_index = wait_index + 1) begin
-      mode_credit_wait[wait_index] = mode_last_sched_q[wait_index] &&
-          (mode_sched_left_q[(wait_index%RSF_NUM_CLASSES)*ModeHoldW+:ModeHoldW] !=
-           {ModeHoldW{1'b0}});
-    end
-  end
-
-  assign entry_mode_wait = !mode_last_sched_q[entry_voq] &&
-      (mode_credit_left_q[entry_voq[RSF_CLASS_W-1:0]*ModeHoldW+:ModeHoldW] != {ModeHoldW{1'b0}});
 
   assign sel_err = (|err_vec) | credit_err | seq_parity_err;
 

@@ -258,8 +258,8 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_spr.u_sel.u_stage_s34",
     "u_spr.u_sel.u_open",
     "u_spr.u_sel.u_hold",
-    "u_spr.u_sel.u_mode_last",
-    "u_spr.u_sel.u_mode_left",
+    "u_spr.u_sel.u_mode.u_mode_last",
+    "u_spr.u_sel.u_mode.u_mode_left",
     "u_spr.g_ctl_seq[0].u_ctl_seq",
     "u_spr.g_ctl_seq[1].u_ctl_seq",
     "u_spr.g_ctl_seq[2].u_ctl_seq",
@@ -3383,8 +3383,8 @@ task automatic inj_flip(int index, int position);
     249: `INJ_FLIP(u_dut.u_spr.u_sel.u_stage_s34, 48)
     250: `INJ_FLIP(u_dut.u_spr.u_sel.u_open, 64)
     251: `INJ_FLIP(u_dut.u_spr.u_sel.u_hold, 9)
-    252: `INJ_FLIP(u_dut.u_spr.u_sel.u_mode_last, 64)
-    253: `INJ_FLIP(u_dut.u_spr.u_sel.u_mode_left, 104)
+    252: `INJ_FLIP(u_dut.u_spr.u_sel.u_mode.u_mode_last, 64)
+    253: `INJ_FLIP(u_dut.u_spr.u_sel.u_mode.u_mode_left, 104)
     254: `INJ_FLIP(u_dut.u_spr.g_ctl_seq[0].u_ctl_seq, 12)
     255: `INJ_FLIP(u_dut.u_spr.g_ctl_seq[1].u_ctl_seq, 12)
     256: `INJ_FLIP(u_dut.u_spr.g_ctl_seq[2].u_ctl_seq, 12)
@@ -4428,8 +4428,8 @@ task automatic inj_release(int index);
     249: `INJ_RELEASE(u_dut.u_spr.u_sel.u_stage_s34)
     250: `INJ_RELEASE(u_dut.u_spr.u_sel.u_open)
     251: `INJ_RELEASE(u_dut.u_spr.u_sel.u_hold)
-    252: `INJ_RELEASE(u_dut.u_spr.u_sel.u_mode_last)
-    253: `INJ_RELEASE(u_dut.u_spr.u_sel.u_mode_left)
+    252: `INJ_RELEASE(u_dut.u_spr.u_sel.u_mode.u_mode_last)
+    253: `INJ_RELEASE(u_dut.u_spr.u_sel.u_mode.u_mode_left)
     254: `INJ_RELEASE(u_dut.u_spr.g_ctl_seq[0].u_ctl_seq)
     255: `INJ_RELEASE(u_dut.u_spr.g_ctl_seq[1].u_ctl_seq)
     256: `INJ_RELEASE(u_dut.u_spr.g_ctl_seq[2].u_ctl_seq)
