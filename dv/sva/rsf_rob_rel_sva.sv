@@ -5,6 +5,7 @@ module rsf_rob_rel_sva (
     input logic [47:0] cal_time,
     input logic        cal_sf_start,
     input logic [12:0] csr_delay,
+    input logic        arr_valid,
     input logic [23:0] arr_ts,
     input logic [23:0] arr_rel,
     input logic        arr_ok,
@@ -35,9 +36,12 @@ module rsf_rob_rel_sva (
   logic   [12:0] delay_prev_q;
   logic          stamp_new;
   logic   [23:0] rel_span;
+  logic   [ 1:0] stamp_new_q;
+  logic   [23:0] boundary_a_q  [  2];
+  logic   [12:0] delay_prev_a_q[  2];
 
   // A cell admitted 8 cycles ahead still reaches its head in time only if
-  // rob writes it within 2 cycles.
+  // rob enqueues it in the cycle of arr_ok or the next.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= 0;
@@ -48,19 +52,19 @@ module rsf_rob_rel_sva (
     end else begin
       cycle_q <= cycle_q + 1;
       time_prev_q <= cal_time[23:0];
+      if (arr_ok) admitted_at_q.push_back(cycle_q);
       enq_spare_q <= enq_valid && admitted_at_q.size() == 0;
       if (enq_valid) begin
         release_time_q[enq_addr] <= enq_rel;
         if (admitted_at_q.size() > 0) void'(admitted_at_q.pop_front());
       end
-      if (arr_ok) admitted_at_q.push_back(cycle_q);
-      enq_late_q <= admitted_at_q.size() > 0 && cycle_q - admitted_at_q[0] > 2;
+      enq_late_q <= admitted_at_q.size() > 0 && cycle_q - admitted_at_q[0] > 1;
     end
   end
 
   a_enq_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !enq_late_q)
-  else $error("rsf_rob_rel cell enqueued more than 2 cycles after its admission");
+  else $error("rsf_rob_rel cell enqueued more than 1 cycle after arr_ok");
 
   a_enq_admitted :
   assert property (@(posedge clk) disable iff (!rst_n) !enq_spare_q)
@@ -97,12 +101,27 @@ module rsf_rob_rel_sva (
     end
   end
 
+  // The superframe of a stamp is taken in the arrival cycle, and the
+  // decision leaves two cycles later.
   assign stamp_new = !(arr_ts - boundary_q >= 24'h80_0000);
-  assign rel_span  = arr_rel - boundary_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_new_q <= '0;
+    end else begin
+      stamp_new_q <= {stamp_new_q[0], arr_valid && stamp_new};
+      boundary_a_q[0] <= boundary_q;
+      boundary_a_q[1] <= boundary_a_q[0];
+      delay_prev_a_q[0] <= delay_prev_q;
+      delay_prev_a_q[1] <= delay_prev_a_q[0];
+    end
+  end
+
+  assign rel_span = arr_rel - boundary_a_q[1];
 
   a_new_d_after_old :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arr_ok && stamp_new |-> rel_span >= 24'(delay_prev_q))
+      arr_ok && stamp_new_q[1] |-> rel_span >= 24'(delay_prev_a_q[1]))
   else $error("rsf_rob_rel admitted a cell of the new D among the old D's releases");
 
   a_partition :
@@ -117,6 +136,7 @@ bind rsf_rob_rel rsf_rob_rel_sva u_rob_rel_sva (
     .cal_time      (cal_time),
     .cal_sf_start  (cal_sf_start),
     .csr_delay     (csr_delay),
+    .arr_valid     (arr_valid),
     .arr_ts        (arr_ts),
     .arr_rel       (arr_rel),
     .arr_ok        (arr_ok),

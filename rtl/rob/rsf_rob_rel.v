@@ -7,6 +7,9 @@
 // time, and a countdown loaded when the cell becomes head. After a decrease
 // of D, a cell of the new D whose release time is not after the last one the
 // old D allows is dropped, so no stream leaves out of order across planes.
+// Admission takes two stages: the first picks the D and the release time, the
+// second checks them against the timebase and the plane, and the decision
+// leaves a flop two cycles after arr_valid.
 module rsf_rob_rel (
     input  wire        clk,
     input  wire        rst_n,
@@ -79,7 +82,7 @@ module rsf_rob_rel (
   wire [                   RSF_D_W-1:0] delay_prev_q;
   wire [                           1:0] sf_err;
 
-  // Admission
+  // Admission, first stage
   wire [                  RSF_TS_W-1:0] side_diff;
   wire                                  stamp_in_new;
   wire [                   RSF_D_W-1:0] delay_used;
@@ -87,8 +90,16 @@ module rsf_rob_rel (
   wire [                  RSF_TS_W-1:0] rel_new;
   wire [                  RSF_TS_W-1:0] rel_old;
   wire [                  RSF_TS_W-1:0] rel_time;
-  wire [                  RSF_TS_W-1:0] new_span;
+  wire [                  RSF_TS_W-1:0] gap_m1;
   wire                                  is_overlap;
+  wire                                  adm_valid_q;
+  wire [               RSF_PLANE_W-1:0] adm_plane_q;
+  wire [                  RSF_TS_W-1:0] adm_rel_q;
+  wire [                      FarW-1:0] adm_far_q;
+  wire                                  adm_overlap_q;
+  wire [                           1:0] adm_err;
+
+  // Admission, second stage
   wire [                  RSF_TS_W-1:0] ahead_m1;
   wire [                  RSF_TS_W-1:0] order_m1;
   wire [                  RSF_TS_W-1:0] last_rel_sel;
@@ -101,6 +112,10 @@ module rsf_rob_rel (
   wire                                  is_part_full;
   reg  [                           5:0] drop_reason;
   wire                                  accept;
+  wire                                  out_ok_q;
+  wire [                           5:0] out_drop_q;
+  wire [                  RSF_TS_W-1:0] out_rel_q;
+  wire [                           1:0] out_err;
 
   // Partition count
   wire [                  PartCntW-1:0] part_q;
@@ -226,30 +241,57 @@ module rsf_rob_rel (
 
   assign rel_time = stamp_in_new ? rel_new : rel_old;
 
-  // release of the new D against the old D's last, boundary plus old D less one
+  // Old D less new D less one. A new-D cell overlaps the old D's releases
+  // when its stamp is at most that far past the boundary. This keeps the
+  // overlap test one adder deep, next to the stamp's own adder.
   rsf_tsadd_chk u_add_overlap (
       .clk      (clk),
       .rst_n    (rst_n),
       .lat      (sm_latent),
       .use_valid(arr_valid),
-      .a        (rel_new),
-      .b        (neg_boundary_q),
-      .sum      (new_span),
+      .a        ({{(RSF_TS_W - RSF_D_W) {1'b0}}, delay_prev_q}),
+      .b        (~{{(RSF_TS_W - RSF_D_W) {1'b0}}, csr_delay}),
+      .sum      (gap_m1),
       .tv_req   (sm_tv_req),
       .err      (add_err[6]),
       .tv_done  (add_done_unused[6])
   );
 
-  assign is_overlap = stamp_in_new & ~(|new_span[RSF_TS_W-1:RSF_D_W]) &
-                      (new_span[RSF_D_W-1:0] < delay_prev_q);
+  assign is_overlap = stamp_in_new & ~gap_m1[RSF_TS_W-1] & ~(|side_diff[RSF_TS_W-1:RSF_D_W]) &
+                      (side_diff[RSF_D_W-1:0] <= gap_m1[RSF_D_W-1:0]);
+
+  // first stage register
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_adm_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (arr_valid),
+      .q    (adm_valid_q),
+      .err  (adm_err[0])
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_PLANE_W + RSF_TS_W + FarW + 1)
+  ) u_adm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (arr_valid),
+      .d    ({arr_plane, rel_time, far_limit, is_overlap}),
+      .q    ({adm_plane_q, adm_rel_q, adm_far_q, adm_overlap_q}),
+      .err  (adm_err[1])
+  );
 
   // distance ahead, less one
   rsf_tsadd_chk u_add_ahead (
       .clk      (clk),
       .rst_n    (rst_n),
       .lat      (sm_latent),
-      .use_valid(arr_valid),
-      .a        (rel_time),
+      .use_valid(adm_valid_q),
+      .a        (adm_rel_q),
       .b        (~now),
       .sum      (ahead_m1),
       .tv_req   (sm_tv_req),
@@ -258,15 +300,15 @@ module rsf_rob_rel (
   );
 
   // against the plane's last admitted release time, less one
-  assign last_rel_sel  = last_rel_bus[arr_plane*RSF_TS_W+:RSF_TS_W];
-  assign last_live_sel = last_live[arr_plane];
+  assign last_rel_sel  = last_rel_bus[adm_plane_q*RSF_TS_W+:RSF_TS_W];
+  assign last_live_sel = last_live[adm_plane_q];
 
   rsf_tsadd_chk u_add_order (
       .clk      (clk),
       .rst_n    (rst_n),
       .lat      (sm_latent),
-      .use_valid(arr_valid),
-      .a        (rel_time),
+      .use_valid(adm_valid_q),
+      .a        (adm_rel_q),
       .b        (~last_rel_sel),
       .sum      (order_m1),
       .tv_req   (sm_tv_req),
@@ -278,8 +320,8 @@ module rsf_rob_rel (
   assign is_unlocked = ~cal_locked | ~csr_enable;
   assign is_late = ahead_m1[RSF_TS_W-1];
   assign is_close = ~is_late & (ahead_m1 < CloseLimit);
-  assign is_far = ~is_late & ((|ahead_m1[RSF_TS_W-2:FarW]) | (ahead_m1[FarW-1:0] >= far_limit));
-  assign is_order = (last_live_sel & order_m1[RSF_TS_W-1]) | is_overlap;
+  assign is_far = ~is_late & ((|ahead_m1[RSF_TS_W-2:FarW]) | (ahead_m1[FarW-1:0] >= adm_far_q));
+  assign is_order = (last_live_sel & order_m1[RSF_TS_W-1]) | adm_overlap_q;
   assign is_part_full = part_q >= {1'b0, csr_sched_part};
 
   always @* begin
@@ -299,10 +341,36 @@ module rsf_rob_rel (
     end
   end
 
-  assign accept   = arr_valid & ~(|drop_reason);
-  assign arr_ok   = accept;
-  assign arr_drop = drop_reason & {6{arr_valid}};
-  assign arr_rel  = rel_time;
+  assign accept = adm_valid_q & ~(|drop_reason);
+
+  // decision register
+  rsf_preg #(
+      .WIDTH(7)
+  ) u_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({accept, drop_reason & {6{adm_valid_q}}}),
+      .q    ({out_ok_q, out_drop_q}),
+      .err  (out_err[0])
+  );
+
+  rsf_preg #(
+      .WIDTH(RSF_TS_W)
+  ) u_out_rel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (accept),
+      .d    (adm_rel_q),
+      .q    (out_rel_q),
+      .err  (out_err[1])
+  );
+
+  assign arr_ok   = out_ok_q;
+  assign arr_drop = out_drop_q;
+  assign arr_rel  = out_rel_q;
 
   // partition count
   assign part_d   = part_q + {{(PartCntW - 1) {1'b0}}, accept} - {{(PartCntW - 1) {1'b0}}, sel_any};
@@ -373,7 +441,7 @@ module rsf_rob_rel (
       wire [    CountW-1:0] count_now;
 
       assign enq_here = enq_valid & (enq_plane == plane);
-      assign arr_here = accept & (arr_plane == plane);
+      assign arr_here = accept & (adm_plane_q == plane);
 
       // cells in the list, and admitted but not yet released
       assign queued_d = queued_q + {{(QueueCntW - 1) {1'b0}}, enq_here} -
@@ -400,7 +468,7 @@ module rsf_rob_rel (
           .rst_n(rst_n),
           .lat  (sm_latent),
           .en   (arr_here),
-          .d    (rel_time),
+          .d    (adm_rel_q),
           .q    (last_rel_q),
           .err  (plane_err[plane*NumPlaneErr+1])
       );
@@ -410,8 +478,8 @@ module rsf_rob_rel (
 
       // A cell that finds its list empty, counting a pop in the same cycle,
       // becomes head at once. Otherwise it is linked behind the tail. rob
-      // must enqueue within 2 cycles of arr_ok, or a cell admitted 8 cycles
-      // ahead reaches the head too late and is dropped as late.
+      // must enqueue in the cycle of arr_ok or the next, or a cell admitted
+      // 8 cycles ahead reaches the head too late and is dropped as late.
       assign direct_load = enq_here &
           ((queued_q == {QueueCntW{1'b0}}) | (pop[plane] & (queued_q == 1)));
       assign direct_bus[plane] = direct_load;
@@ -612,8 +680,8 @@ module rsf_rob_rel (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // checkers
-  assign chk_parity = (|plane_err) | (|sf_err) | part_err | fetch_err | link_bad_q | link_bad_err |
-                      event_err;
+  assign chk_parity = (|plane_err) | (|sf_err) | (|adm_err) | (|out_err) | part_err | fetch_err |
+                      link_bad_q | link_bad_err | event_err;
   assign chk_relcmp = rel_mismatch;
   assign chk_tvec = |add_err;
 

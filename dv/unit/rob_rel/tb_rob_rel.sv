@@ -48,6 +48,19 @@ module tb_rob_rel;
     int        delay;
   } superframe_t;
 
+  // an arrival between its stages, and its decision
+  typedef struct {
+    int        plane;
+    bit [23:0] stamp;
+    bit [23:0] rel;
+    bit        overlap;
+  } asked_t;
+
+  typedef struct {
+    bit [5:0]  drop;
+    bit [23:0] rel;
+  } decided_t;
+
   logic        clk = 1'b0;
   logic        rst_n;
   logic        csr_enable;
@@ -125,7 +138,7 @@ module tb_rob_rel;
   int                 step_size = 0;
   int                 send_percent = 100;
   bit                 sending = 0;
-  int                 enq_delay_prev = 1;
+  int                 enq_delay_prev = 0;
   bit                 next_enable = 1;
   bit                 next_locked = 0;
   int                 next_part = 384;
@@ -136,6 +149,8 @@ module tb_rob_rel;
   flight_t            directed             [$];
   int                 directed_plane       [$];
   enq_t               enq_list             [$];
+  asked_t             asked                [$];
+  decided_t           decided              [$];
   superframe_t        history              [$];
   int                 free_addr            [$];
   int                 part_count = 0;
@@ -187,18 +202,19 @@ module tb_rob_rel;
     return signed24(rel - history[last].start) < history[last-1].delay;
   endfunction
 
-  function automatic void predict(int plane, bit [23:0] stamp, output bit [5:0] drop,
-                                  output bit [23:0] rel);
-    int delay = delay_for(stamp);
-    int ahead;
-    rel   = stamp + 24'(delay);
-    ahead = signed24(rel - tb_time[23:0]);
-    drop  = '0;
+  // The D and the overlap are taken in the arrival cycle, and the distance
+  // and the plane's order in the next one.
+  function automatic void predict(asked_t item, output bit [5:0] drop);
+    int delay = signed24(item.rel - item.stamp);
+    int ahead = signed24(item.rel - tb_time[23:0]);
+    drop = '0;
     if (!cal_locked || !csr_enable) drop[DROP_UNLOCKED] = 1;
     else if (ahead <= 0) drop[DROP_LATE] = 1;
     else if (ahead < MIN_AHEAD) drop[DROP_CLOSE] = 1;
     else if (ahead > delay + FAR_MARGIN) drop[DROP_FAR] = 1;
-    else if ((held[plane] > 0 && signed24(rel - last_rel[plane]) <= 0) || overlaps(stamp, rel))
+    else if ((held[item.plane] > 0 && signed24(
+            item.rel - last_rel[item.plane]
+        ) <= 0) || item.overlap)
       drop[DROP_ORDER] = 1;
     else if (part_count >= csr_sched_part) drop[DROP_PART_FULL] = 1;
   endfunction
@@ -278,65 +294,80 @@ module tb_rob_rel;
 
   // at most one arrival per cycle, directed cells first
   task automatic present_arrival();
-    bit [5:0] drop;
-    bit [23:0] rel;
     int plane = -1;
-    bit [23:0] stamp;
+    asked_t item;
     flight_t arriving;
     arr_valid = 1'b0;
     if (directed.size() > 0) begin
       plane = directed_plane.pop_front();
       arriving = directed.pop_front();
-      stamp = arriving.ts;
     end else begin
       for (int index = 0; index < 4; index++) begin
         if (plane < 0 && flight[index].size() > 0 && flight[index][0].arrive <= cycle) begin
           plane = index;
           arriving = flight[index].pop_front();
-          stamp = arriving.ts;
         end
       end
     end
     if (plane < 0 || free_addr.size() == 0) return;
     arr_valid = 1'b1;
     arr_plane = 2'(plane);
-    arr_ts = stamp;
-    #1;
-    predict(plane, stamp, drop, rel);
-    if (arr_drop !== drop || arr_ok !== (drop == 0))
-      fail($sformatf(
-           "plane %0d stamp %h: ok %b drop %b, expected drop %b",
-           plane,
-           stamp,
-           arr_ok,
-           arr_drop,
-           drop
-           ));
+    arr_ts = arriving.ts;
+    item.plane = plane;
+    item.stamp = arriving.ts;
+    item.rel = arriving.ts + 24'(delay_for(arriving.ts));
+    item.overlap = overlaps(item.stamp, item.rel);
+    asked.push_back(item);
+  endtask
+
+  // the arrival of the cycle before is decided
+  task automatic decide_arrival();
+    asked_t   item;
+    decided_t result;
+    if (asked.size() == 0) return;
+    item = asked.pop_front();
+    predict(item, result.drop);
+    result.rel = item.rel;
+    decided.push_back(result);
     for (int bit_index = 0; bit_index < 6; bit_index++)
-      if (drop[bit_index]) drops_seen[bit_index]++;
-    if (drop == 0) begin
-      enq_t entry;
-      cell_t item;
-      int pick = $urandom_range(free_addr.size() - 1);
-      int delay = (enq_delay_prev == 2) ? 2 : $urandom_range(1, 2);
-      if (arr_rel !== rel) fail($sformatf("release time %h, expected %h", arr_rel, rel));
-      item.addr = free_addr[pick];
-      item.rel = rel;
-      item.outcome = EXPECT_RELEASE;
+      if (result.drop[bit_index]) drops_seen[bit_index]++;
+    if (result.drop == 0) begin
+      enq_t  entry;
+      cell_t held_cell;
+      int    pick = $urandom_range(free_addr.size() - 1);
+      int    delay = (enq_delay_prev == 1) ? 1 : $urandom_range(0, 1);
+      held_cell.addr = free_addr[pick];
+      held_cell.rel = item.rel;
+      held_cell.outcome = EXPECT_RELEASE;
       free_addr.delete(pick);
-      queue[plane].push_back(item);
-      held[plane]++;
+      queue[item.plane].push_back(held_cell);
+      held[item.plane]++;
       part_count++;
-      last_rel[plane] = rel;
-      entry.cycle = cycle + delay;
-      entry.plane = plane;
-      entry.addr = item.addr;
-      entry.rel = arr_rel;
+      last_rel[item.plane] = item.rel;
+      entry.cycle = cycle + 1 + delay;
+      entry.plane = item.plane;
+      entry.addr = held_cell.addr;
+      entry.rel = item.rel;
       enq_list.push_back(entry);
       enq_delay_prev = delay;
     end else begin
-      enq_delay_prev = 1;
+      enq_delay_prev = 0;
     end
+  endtask
+
+  // the decision leaves a flop two cycles after the arrival
+  task automatic check_decision();
+    decided_t result;
+    if (decided.size() == 0) begin
+      if (arr_ok !== 1'b0 || arr_drop !== '0) fail("decision without an arrival");
+      return;
+    end
+    result = decided.pop_front();
+    if (arr_drop !== result.drop || arr_ok !== (result.drop == 0))
+      fail($sformatf(
+           "rel %h: ok %b drop %b, expected drop %b", result.rel, arr_ok, arr_drop, result.drop));
+    else if (arr_ok && arr_rel !== result.rel)
+      fail($sformatf("release time %h, expected %h", arr_rel, result.rel));
   endtask
 
   task automatic present_enqueue();
@@ -442,6 +473,8 @@ module tb_rob_rel;
     if (chk_tvec !== 1'b0 && latent_at < 0) fail("test-vector checker fired");
     if (sched_cells !== 10'(part_count))
       fail($sformatf("sched_cells %0d, model %0d", sched_cells, part_count));
+    check_decision();
+    decide_arrival();
     send_cells();
     present_enqueue();
     #0;
