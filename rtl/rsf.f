@@ -40,6 +40,13 @@ rtl/rob/rsf_rob_ocode.v
 rtl/rob/rsf_rob_loss.v
 rtl/rob/rsf_rob_wpipe.v
 rtl/rob/rsf_rob_rel.v
+rtl/rob/rsf_rob_lowest.v
+rtl/rob/rsf_rob_mem.v
+rtl/rob/rsf_rob_out.v
+rtl/rob/rsf_rob_in.v
+rtl/rob/rsf_rob_write.v
+rtl/rob/rsf_rob_wnext.v
+rtl/rob/rsf_rob_wread.v
 
 // rsm
 rtl/rsm/rsf_rsm.v

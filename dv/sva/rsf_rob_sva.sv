@@ -26,6 +26,8 @@ module rsf_rob_sva (
     input logic [ 3:0] s3_arr_result,
     input logic        w_pending_q,
     input logic        rel_drop,
+    input logic [ 5:0] arr_drop,
+    input logic        flush_free,
     input logic        s3_valid,
     input logic        s3_release,
     input logic        s3_skip,
@@ -71,6 +73,12 @@ module rsf_rob_sva (
   a_rd_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) rob_rd_valid |-> $past(rd_take, 2))
   else $error("rsf_rob read data without request");
+
+  // A refused scheduled cell returns its address on the flush's free port,
+  // and the flush holds its reads while a scheduled cell asks
+  a_refuse_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|arr_drop && flush_free))
+  else $error("rsf_rob refused scheduled cell and flush free in the same cycle");
 
   // A scheduled release is presented exactly two cycles after rsf_rob_rel asks
   a_sched_latency :
@@ -187,6 +195,8 @@ bind rsf_rob rsf_rob_sva u_rob_sva (
     .s3_arr_result     (s3_arr_result),
     .w_pending_q       (w_pending_q),
     .rel_drop          (rel_drop),
+    .arr_drop          (arr_drop),
+    .flush_free        (flush_free),
     .s3_valid          (s3_valid),
     .s3_release        (s3_release),
     .s3_skip           (s3_skip),

@@ -58,37 +58,13 @@ module rsf_rob_flush (
   reg  [           RSF_NUM_WIN-1:0] owed_d;
   wire                              pick_valid_q;
   wire [             RSF_WIN_W-1:0] pick_q;
+  wire [             RSF_WIN_W-1:0] owed_next;
   wire [                       3:0] err_vec;
 
-  // Lowest set bit as a two-level tree of eight groups
-  function automatic [2:0] lowest_of_eight;
-    input [7:0] bits;
-    integer i;
-    begin
-      lowest_of_eight = 3'd0;
-      for (i = 7; i >= 0; i = i - 1) begin
-        if (bits[i]) begin
-          lowest_of_eight = i[2:0];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [OffsetW-1:0] lowest_index;
-    input [RSF_WINDOW-1:0] bits;
-    reg     [7:0] group_any;
-    reg     [2:0] group;
-    integer       g;
-    begin
-      for (g = 0; g < 8; g = g + 1) begin
-        group_any[g] = |bits[g*8+:8];
-      end
-      group        = lowest_of_eight(group_any);
-      lowest_index = {group, lowest_of_eight(bits[group*8+:8])};
-    end
-  endfunction
-
-  assign bit_idx = lowest_index(row_q);
+  rsf_rob_lowest u_lowest (
+      .bits (row_q),
+      .index(bit_idx)
+  );
 
   // Walk
   always @* begin
@@ -208,6 +184,11 @@ module rsf_rob_flush (
 
   // The lowest owed window is picked from the next value, so the pick is
   // never a window whose descriptor has just been sent
+  rsf_rob_lowest u_owed_lowest (
+      .bits (owed_d),
+      .index(owed_next)
+  );
+
   rsf_preg #(
       .WIDTH(1 + RSF_WIN_W)
   ) u_pick (
@@ -215,7 +196,7 @@ module rsf_rob_flush (
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({|owed_d, lowest_index(owed_d)}),
+      .d    ({|owed_d, owed_next}),
       .q    ({pick_valid_q, pick_q}),
       .err  (err_vec[3])
   );

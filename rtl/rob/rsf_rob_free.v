@@ -2,7 +2,8 @@
 // Every address has a bit that is set while the address is free. The lowest
 // free address is offered for allocation, and three addresses can be returned
 // in the same cycle. After reset every address is free, so no init walk is
-// needed.
+// needed. A count of the free addresses is kept next to the map, so
+// alloc_any comes from flops without an OR over the whole map.
 module rsf_rob_free #(
     parameter integer CELLS  = 512,
     parameter integer ADDR_W = 9
@@ -32,46 +33,28 @@ module rsf_rob_free #(
   reg     [            CELLS-1:0] map_d;
   wire    [         NumWords-1:0] word_err;
   wire    [         NumWords-1:0] word_any;
-  reg     [WordIdxW*NumWords-1:0] word_low;
+  wire    [WordIdxW*NumWords-1:0] word_low;
   reg     [         WordSelW-1:0] word_sel;
   reg     [            CELLS-1:0] alloc_mask;
   reg     [            CELLS-1:0] free_mask;
   wire                            double_free_err;
+  wire    [             ADDR_W:0] count_q;
+  wire    [             ADDR_W:0] count_d;
+  wire                            count_err;
   integer                         word;
 
-  // Lowest set bit of 64 as a tree of eight groups, no carry chain
-  function automatic [2:0] lowest_of_eight;
-    input [7:0] bits;
-    integer k;
-    begin
-      lowest_of_eight = 3'd0;
-      for (k = 7; k >= 0; k = k - 1) begin
-        if (bits[k]) begin
-          lowest_of_eight = k[2:0];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [WordIdxW-1:0] lowest_of_word;
-    input [WordW-1:0] bits;
-    reg     [7:0] group_any;
-    reg     [2:0] group;
-    integer       k;
-    begin
-      for (k = 0; k < 8; k = k + 1) begin
-        group_any[k] = |bits[k*8+:8];
-      end
-      group          = lowest_of_eight(group_any);
-      lowest_of_word = {group, lowest_of_eight(bits[group*8+:8])};
-    end
-  endfunction
-
   // lowest free bit per word, then the lowest word with a free bit
-  always @* begin
-    for (word = 0; word < NumWords; word = word + 1) begin
-      word_low[word*WordIdxW+:WordIdxW] = lowest_of_word(map_q[word*WordW+:WordW]);
+  genvar g;
+  generate
+    for (g = 0; g < NumWords; g = g + 1) begin : g_low
+      rsf_rob_lowest u_lowest (
+          .bits (map_q[g*WordW+:WordW]),
+          .index(word_low[g*WordIdxW+:WordIdxW])
+      );
     end
+  endgenerate
+
+  always @* begin
     word_sel = {WordSelW{1'b0}};
     for (word = NumWords - 1; word >= 0; word = word - 1) begin
       if (word_any[word]) begin
@@ -80,7 +63,6 @@ module rsf_rob_free #(
     end
   end
 
-  genvar g;
   generate
     for (g = 0; g < NumWords; g = g + 1) begin : g_any
       assign word_any[g] = |map_q[g*WordW+:WordW];
@@ -88,7 +70,6 @@ module rsf_rob_free #(
   endgenerate
 
   assign alloc_addr = {word_sel, word_low[word_sel*WordIdxW+:WordIdxW]};
-  assign alloc_any  = |word_any;
 
   // next map
   always @* begin
@@ -122,6 +103,25 @@ module rsf_rob_free #(
       .err  (double_free_err)
   );
 
+  // free addresses
+  assign count_d = count_q - {{ADDR_W{1'b0}}, alloc} + {{ADDR_W{1'b0}}, free_a} +
+                   {{ADDR_W{1'b0}}, free_b} + {{ADDR_W{1'b0}}, free_c};
+
+  rsf_preg #(
+      .WIDTH      (ADDR_W + 1),
+      .RESET_VALUE(CELLS[ADDR_W:0])
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (count_d),
+      .q    (count_q),
+      .err  (count_err)
+  );
+
+  assign alloc_any = |count_q;
+
   generate
     for (g = 0; g < NumWords; g = g + 1) begin : g_word
       rsf_preg #(
@@ -139,6 +139,6 @@ module rsf_rob_free #(
     end
   endgenerate
 
-  assign err = (|word_err) | double_free_err;
+  assign err = (|word_err) | double_free_err | count_err;
 
 endmodule

@@ -8,6 +8,13 @@ rtl/rob/rsf_rob_tab.v
 rtl/rob/rsf_rob_ocode.v
 rtl/rob/rsf_rob_loss.v
 rtl/rob/rsf_rob_wpipe.v
+rtl/rob/rsf_rob_lowest.v
+rtl/rob/rsf_rob_mem.v
+rtl/rob/rsf_rob_out.v
+rtl/rob/rsf_rob_in.v
+rtl/rob/rsf_rob_write.v
+rtl/rob/rsf_rob_wnext.v
+rtl/rob/rsf_rob_wread.v
 dv/tb/unit/rob_rel_model.sv
 +incdir+dv/tb/unit
 dv/tb/unit/rob_if.sv

@@ -423,8 +423,9 @@ class rob_env;
   // every cell still queued for its plane. A change of D can break the order.
   function void sched_admit(int id);
     int rel = (cell_ts[id] + delay) & 24'hFF_FFFF;
-    // rsf_rob asks for admission in the cycle after the handshake
-    int ahead = (rel - int'(vif.cal_time[23:0]) - 1) & 24'hFF_FFFF;
+    // rsf_rob asks for admission in the cycle after the handshake, and the
+    // distance is checked a cycle later
+    int ahead = (rel - int'(vif.cal_time[23:0]) - 2) & 24'hFF_FFFF;
     bit behind = 0;
     foreach (sched_id[k])
       if (cell_plane[sched_id[k]] == cell_plane[id] && ((sched_due[k] - rel) & 24'hFF_FFFF) < 24'h80_0000)

@@ -35,28 +35,61 @@ module rsf_rob_rel (
   localparam int MinLead = 8;
   localparam int Lead = 2;
 
-  int unsigned q_addr[4][$];
-  int unsigned q_rel[4][$];
-  int unsigned tail[4];
-  bit tail_valid[4];
-  int held;
-  int admitted;
+  int unsigned        q_addr      [4] [$];
+  int unsigned        q_rel       [4] [$];
+  int unsigned        tail        [4];
+  bit                 tail_valid  [4];
+  int                 held;
+  int                 admitted;
 
-  // admission
+  // Admission in two stages like the RTL: the release time is taken in the
+  // arrival cycle, the checks run in the next, and the decision is
+  // registered, so arr_ok follows arr_valid by two cycles.
+  logic               adm_valid_q;
+  logic        [ 1:0] adm_plane_q;
+  logic        [23:0] adm_rel_q;
+  logic        [ 5:0] drop;
+  logic               accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_valid_q <= 1'b0;
+      adm_plane_q <= '0;
+      adm_rel_q   <= '0;
+    end else begin
+      adm_valid_q <= arr_valid;
+      if (arr_valid) begin
+        adm_plane_q <= arr_plane;
+        adm_rel_q   <= arr_ts + 24'(csr_delay);
+      end
+    end
+  end
+
   always_comb begin
     int unsigned ahead;
-    arr_rel  = arr_ts + 24'(csr_delay);
-    ahead    = (int'(arr_rel) - int'(cal_time[23:0])) & 24'hFF_FFFF;
-    arr_drop = '0;
-    if (!cal_locked) arr_drop[5] = 1'b1;
-    else if (ahead >= 24'h80_0000 || ahead == 0) arr_drop[0] = 1'b1;
-    else if (ahead < MinLead) arr_drop[1] = 1'b1;
-    else if (ahead > int'(csr_delay) + 64) arr_drop[2] = 1'b1;
-    else if (admitted >= int'(csr_sched_part)) arr_drop[3] = 1'b1;
-    else if (tail_valid[arr_plane] && ((int'(arr_rel) - int'(tail[arr_plane])) & 24'hFF_FFFF) >= 24'h80_0000)
-      arr_drop[4] = 1'b1;
-    else if (tail_valid[arr_plane] && arr_rel == 24'(tail[arr_plane])) arr_drop[4] = 1'b1;
-    arr_ok = arr_valid && arr_drop == '0;
+    ahead = (int'(adm_rel_q) - int'(cal_time[23:0])) & 24'hFF_FFFF;
+    drop  = '0;
+    if (!cal_locked) drop[5] = 1'b1;
+    else if (ahead >= 24'h80_0000 || ahead == 0) drop[0] = 1'b1;
+    else if (ahead < MinLead) drop[1] = 1'b1;
+    else if (ahead > int'(csr_delay) + 64) drop[2] = 1'b1;
+    else if (admitted >= int'(csr_sched_part)) drop[3] = 1'b1;
+    else if (tail_valid[adm_plane_q] && ((int'(adm_rel_q) - int'(tail[adm_plane_q])) & 24'hFF_FFFF) >= 24'h80_0000)
+      drop[4] = 1'b1;
+    else if (tail_valid[adm_plane_q] && adm_rel_q == 24'(tail[adm_plane_q])) drop[4] = 1'b1;
+    accept = adm_valid_q && drop == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_ok   <= 1'b0;
+      arr_drop <= '0;
+      arr_rel  <= '0;
+    end else begin
+      arr_ok   <= accept;
+      arr_drop <= adm_valid_q ? drop : '0;
+      if (accept) arr_rel <= adm_rel_q;
+    end
   end
 
   // queues and release, asserted in cycle T - Lead - 2
@@ -77,9 +110,9 @@ module rsf_rob_rel (
       automatic int adm = admitted;
       rel_valid <= 1'b0;
       rel_drop  <= 1'b0;
-      if (arr_ok) begin
-        tail[arr_plane] <= arr_rel;
-        tail_valid[arr_plane] <= 1'b1;
+      if (accept) begin
+        tail[adm_plane_q] <= adm_rel_q;
+        tail_valid[adm_plane_q] <= 1'b1;
         adm++;
       end
       if (enq_valid) begin

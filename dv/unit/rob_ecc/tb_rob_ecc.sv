@@ -26,9 +26,9 @@ module tb_rob_ecc;
     now++;
     if (armed_state && state_read_at < 0 && harness.dut.u_pipe.issue_any && harness.dut.u_pipe.issue_win == 6'(Win))
       state_read_at = now;
-    if (harness.dut.order_en && harness.dut.order_we) corrupt[harness.dut.order_addr] = 0;
-    if (armed_order && order_read_at < 0 && harness.dut.order_en && !harness.dut.order_we
-        && corrupt[harness.dut.order_addr])
+    if (harness.dut.u_out.order_en && harness.dut.u_out.order_we) corrupt[harness.dut.u_out.order_addr] = 0;
+    if (armed_order && order_read_at < 0 && harness.dut.u_out.order_en && !harness.dut.u_out.order_we
+        && corrupt[harness.dut.u_out.order_addr])
       order_read_at = now;
     if (bus.rob_chk[RSF_CHK_ECC2]) begin
       if (armed_state && state_read_at >= 0 && state_flag_at < 0) state_flag_at = now;
@@ -57,7 +57,7 @@ module tb_rob_ecc;
     $assertoff;
     @(negedge clk);
     for (int k = 0; k < RSF_WINDOW; k++) begin
-      harness.dut.u_order_ram.mem_q[Win*RSF_WINDOW+k] = harness.dut.u_order_ram.mem_q[Win*RSF_WINDOW+k] ^ 16'h0003;
+      harness.dut.u_out.u_order_ram.mem_q[Win*RSF_WINDOW+k] = harness.dut.u_out.u_order_ram.mem_q[Win*RSF_WINDOW+k] ^ 16'h0003;
       corrupt[Win*RSF_WINDOW+k] = 1;
     end
     armed_order = 1;
@@ -77,8 +77,8 @@ module tb_rob_ecc;
            harness.dut.u_pipe.s3_valid && harness.dut.u_pipe.s3_win == 6'(Win) ||
            harness.dut.u_pipe.issue_any && harness.dut.u_pipe.issue_win == 6'(Win))
       @(negedge clk);
-    word = harness.dut.u_pipe.u_state.g_slice[0].u_ram.mem_q[Win];
-    harness.dut.u_pipe.u_state.g_slice[0].u_ram.mem_q[Win] = word ^ 32'h0000_0101;
+    word = harness.dut.u_pipe.u_read.u_state.g_slice[0].u_ram.mem_q[Win];
+    harness.dut.u_pipe.u_read.u_state.g_slice[0].u_ram.mem_q[Win] = word ^ 32'h0000_0101;
     armed_state = 1;
     env.run(200);
     env.muted = 0;
