@@ -440,6 +440,30 @@ an address from the free map, and its address goes into the reorder table at
 leave through a short queue, where the release's metadata is read back and
 checked before the descriptor goes to rsf_rsm.
 
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``rsf_rob_in``
+     - Input stage and the held sync request
+   * - ``rsf_rob_wpipe``
+     - Window pipeline: request pick, stage registers, head bits, the
+       plane-order question, with ``rsf_rob_wread`` (stage 1 tables and
+       forwarding) and ``rsf_rob_wnext`` (stage 2, the new window word)
+   * - ``rsf_rob_write``
+     - Cell write, scheduled admission and release (``rsf_rob_rel``) and
+       the free map (``rsf_rob_free``)
+   * - ``rsf_rob_mem``
+     - Resequencing memory and metadata RAM with their SECDED codes
+   * - ``rsf_rob_out``
+     - Reorder table, release queue, metadata check and descriptor queue
+   * - ``rsf_rob_flush``, ``rsf_rob_loss``
+     - Sync flush walk, plane-order loss check
+
 Window pipeline
 ~~~~~~~~~~~~~~~
 
@@ -626,8 +650,16 @@ Scheduled cells
 ~~~~~~~~~~~~~~~
 
 A scheduled cell in the input stage is offered to ``rsf_rob_rel`` (``arr_*``)
-when the free map has an address. On ``arr_ok`` the cell and its metadata are
-written, and ``enq_*`` follows in the next cycle. A refusal is counted by its
+in a cycle with a free address, no release read and no cell write waiting.
+The cell and its metadata are written in that same cycle, before the cell is
+admitted, so the admission adders never reach the memory enables. The
+admission takes two stages in ``rsf_rob_rel``. The first picks the D of the
+stamp's superframe and the release time, the second checks them against the
+timebase and the plane's last release time, and ``arr_ok`` or ``arr_drop``
+leaves a flop two cycles after the offer. rsf_rob enqueues an admitted cell
+(``enq_*``) in that cycle. A refused cell's address goes back to the free map
+through the flush's free port, which is why the flush holds its reorder
+reads in the cycle a scheduled cell is offered. A refusal is counted by its
 reason, and a cell that finds the memory full is counted as
 ``SCHED_PART_FULL``. Each cell takes the D of its stamp's superframe, so
 ``rsf_rob_rel`` keeps the boundary time and the D of the superframe before it.
@@ -696,22 +728,47 @@ ports are pessimistic.
    * - Item
      - Figure
    * - Cells after mapping to IHP SG13G2
-     - 38,791
-   * - Window pipeline, free map, scheduled release, plane stamps
-     - 11,240, 6,101, 5,615, 3,775
+     - 39,603
+   * - Window pipeline, cell write with scheduled release and free map,
+       memories, release path, plane stamps
+     - 11,280, 12,462, 5,534, 3,505, 3,926
    * - Flip-flops
-     - 5,215
+     - 5,328
    * - SRAM macros
      - 26
    * - Worst setup slack after ``repair_design``, slow corner
-     - -22.4 ns
+     - -9.8 ns
 
-The worst path starts at the header of the scheduled cell in the input stage
-(or at the free map, whose any-free flag enables its admission). It runs
-through the release time adders and checks of ``rsf_rob_rel`` and back into
-the address and write enable of the cell memory, because an admitted cell is
-written in the cycle it is admitted. Cutting it needs the cell to be written before its admission is
-decided, or the admission to be registered inside ``rsf_rob_rel``.
+Before the admission was pipelined, the worst path (-22.5 ns) started at
+the free map, whose any-free flag enabled the admission, ran through the
+release time adders and checks of ``rsf_rob_rel`` and came back into the
+enable and address of the cell memory and into ``rob_rd_ready``. The
+scheduled cell is now written before it is admitted, the admission has two
+register stages and the any-free flag comes from a count register, so the
+memory enables and ``rob_rd_ready`` are a few gates from flops.
+
+The worst paths left are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Slack
+     - Path
+   * - -9.8 ns
+     - ``cal_sf_start`` reloads the release countdowns of ``rsf_rob_rel``,
+       and the due head pops and updates the partition count and the
+       head. The port's input delay makes this 4.7 ns worse than in the
+       block, where ``cal_sf_start`` leaves a flop of rsf_cal.
+   * - -7.0 ns
+     - Free map into ``rob_chk`` toward rsf_sm, which meets the 30% output
+       delay of the port.
+   * - -6.0 ns
+     - Input stage valid through the write request into the read enable
+       of the cell memory. The logic is short, and most of the delay is the
+       fanout to nine macros and their address multiplexers.
+   * - -4.8 ns
+     - Window pipeline stage 2 into the stage 3 word.
 
 Planes and spraying
 -------------------
