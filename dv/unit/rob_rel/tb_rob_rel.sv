@@ -171,6 +171,7 @@ module tb_rob_rel;
   bit                 expect_relcmp = 0;
   int                 lead_tests = 0;
   bit                 latent_on_append = 0;
+  bit                 enq_append = 0;
   longint             latent_at = -1;
   int                 link_bad_seen = 0;
 
@@ -370,10 +371,15 @@ module tb_rob_rel;
       fail($sformatf("release time %h, expected %h", arr_rel, result.rel));
   endtask
 
+  // An enqueue with two cells still ahead of it in its plane is an append
+  // even if one of them leaves in this cycle.
   task automatic present_enqueue();
-    enq_valid = 1'b0;
+    enq_valid  = 1'b0;
+    enq_append = 1'b0;
     if (enq_list.size() > 0 && enq_list[0].cycle == cycle) begin
       enq_t entry = enq_list.pop_front();
+      foreach (queue[entry.plane][index])
+      if (queue[entry.plane][index].addr == entry.addr) enq_append = index >= 2;
       enq_valid = 1'b1;
       enq_plane = 2'(entry.plane);
       enq_addr  = 9'(entry.addr);
@@ -479,7 +485,7 @@ module tb_rob_rel;
     present_enqueue();
     #0;
     sm_latent = 1'b0;
-    if (latent_on_append && dut.append) begin
+    if (latent_on_append && enq_append) begin
       sm_latent = 1'b1;
       latent_on_append = 0;
       latent_at = cycle;
@@ -593,8 +599,8 @@ module tb_rob_rel;
     add_directed(2, tb_time[23:0] - 24'd120);  // order
     run(3);
     next_enable = 0;
-    add_directed(3, tb_time[23:0] - 24'd50);  // disabled
-    run(1);
+    add_directed(3, tb_time[23:0] - 24'd50);  // disabled, decided a cycle later
+    run(2);
     next_enable = 1;
     run(400);
     report_phase("directed drops");
