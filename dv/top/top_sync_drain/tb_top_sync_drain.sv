@@ -11,7 +11,8 @@ module tb_top_sync_drain;
   localparam int HELD_PACKETS = 5;
   localparam int HELD_BYTES = 512;
   localparam int DELAY = 4096;
-  localparam int SCHED_GAP = 36;
+  // Each pop and rest skips the plane 1 and 2 slots, so the calendar sends one cell per 72 cycles
+  localparam int SCHED_GAP = 80;
   localparam int RESET_CYCLES = 40;
   localparam int ACT_MARGIN = 64;
 
