@@ -438,6 +438,20 @@ module tb_rsm_sched;
              sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
     if (sched_bp_expected == 0) fail("no backpressure drop");
 
+    // host holds m_axis for a long stretch, as while a drained window waits
+    begin
+      automatic int bp_before = sched_bp_expected;
+      ready_percent = 0;
+      run(4000);
+      ready_percent = 100;
+      run(2000);
+      $display("long hold         cycle %6d sched %0d aborts %0d bp %0d credit packets %0d", cycle,
+               sched_delivered, sched_aborts, sched_bp_expected, credit_packets);
+      if (sched_bp_expected - bp_before < 100)
+        fail($sformatf("only %0d backpressure drops in a hold of 4000 cycles",
+                       sched_bp_expected - bp_before));
+    end
+
     // sequence gaps
     ready_percent = 100;
     gap_percent   = 10;
