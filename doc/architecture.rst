@@ -197,9 +197,7 @@ Release and reassembly (rsf_rob to rsf_rsm)
    epoch). rsf_rsm builds packets from them, reads complete packets from
    the resequencing memory and frees every cell it has delivered or dropped
    with ``rsm_free_valid``, ``rsm_free_addr``, ``rsm_free_win`` and
-   ``rsm_free_epoch``. A read is taken in a cycle with ``rsm_rd_valid`` and
-   ``rob_rd_ready`` both high, and its word comes back with ``rob_rd_valid``
-   exactly two cycles later, in the order of the takes.
+   ``rsm_free_epoch``.
 
 Scheduled release (rsf_rob to rsf_rsm)
    rsf_rob reads a due scheduled cell from its memory itself and presents it
@@ -962,12 +960,7 @@ Both walks share the link RAM and the read port of the resequencing memory.
 The delivery walk goes first on both. On the link RAM an append from the
 stream table comes next and the check walk last, so the check never holds up
 the descriptors and with them the releases of rsf_rob. A read that
-waits keeps the port until rsf_rob takes it. The take is registered, because
-``rob_rd_ready`` settles late behind the admission logic of rsf_rob, and the
-walks act on it one cycle later. The word comes two cycles after the take, so
-its slot is still reserved before it arrives. To keep packets of one cell at
-their rate, the fetch engine loads the next clean packet in the cycle it sees
-the last take of the one before. The words come back in the
+waits keeps the port until rsf_rob takes it. The words come back in the
 order they were asked for, so a queue of four tags tells the words for the
 slots from those for the check. In both walks the next address goes from
 the link RAM through the SECDED decoder straight into the walk register,
@@ -1014,7 +1007,7 @@ shadow bank are described in the interface specification.
        a packet in delivery the check is hidden, because the port needs 4N
        cycles for N cells.
    * - Port use, beats per cycle, packets of 1, 4, 12 and 32 cells
-     - 0.814, 0.903, 0.985, 0.984 (before: 0.812, 0.951, 0.985, 0.995)
+     - 0.811, 0.901, 0.984, 0.984 (before: 0.812, 0.951, 0.985, 0.995)
    * - Read port
      - Every cell of a packet of two or more cells is read twice, so at a
        full port rsf_rsm asks for a read in up to half of all cycles instead

@@ -102,15 +102,13 @@ module rsf_rsm_check (
   wire                   bad_next;
   wire                   verdict_q;
   wire                   check_ret;
-  wire [            5:0] ctl_err;
+  wire [            4:0] ctl_err;
 
   // Read port
   wire                   pend_q;
   wire                   pend_check_q;
   wire                   pick_check;
   wire                   rd_take;
-  wire                   taken_q;
-  wire                   taken_check_q;
   wire                   tag_head;
   wire                   tag_empty;
   wire                   tag_full;
@@ -126,7 +124,7 @@ module rsf_rsm_check (
   assign next_now = link_rd_q ? link_next : next_addr;
   assign check_link_rd = walking & ~cur_last & ~next_ok & ~link_rd_q;
   assign check_link_addr = cur_addr;
-  assign check_rd = walking & ~issued & ~check_take;
+  assign check_rd = walking & ~issued;
   assign issued_now = issued | check_take;
   assign advance = walking & issued_now & next_known;
 
@@ -255,25 +253,8 @@ module rsf_rsm_check (
   assign rsm_rd_valid = fetch_rd_valid | check_rd;
   assign rsm_rd_addr = pick_check ? cur_addr : fetch_rd_addr;
   assign rd_take = rsm_rd_valid & rob_rd_ready;
-
-  // rob_rd_ready settles late, behind the admission logic of rsf_rob, so we
-  // register the take and let the walks and the tags see it a cycle later.
-  // The taken request stays off the port in that cycle. Its word comes back
-  // two cycles after the take, so the slot and the tag are still set in time.
-  rsf_preg #(
-      .WIDTH(2)
-  ) u_taken (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ({rd_take, rd_take & pick_check}),
-      .q    ({taken_q, taken_check_q}),
-      .err  (ctl_err[5])
-  );
-
-  assign fetch_rd_go = taken_q & ~taken_check_q;
-  assign check_take  = taken_q & taken_check_q;
+  assign fetch_rd_go = fetch_rd_valid & ~pick_check & rob_rd_ready;
+  assign check_take = check_rd & pick_check & rob_rd_ready;
 
   rsf_preg #(
       .WIDTH(2)
@@ -295,8 +276,8 @@ module rsf_rsm_check (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
-      .push (taken_q),
-      .wdata(taken_check_q),
+      .push (rd_take),
+      .wdata(pick_check),
       .pop  (rob_rd_valid),
       .rdata(tag_head),
       .full (tag_full),

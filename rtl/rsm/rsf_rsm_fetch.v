@@ -80,7 +80,6 @@ module rsf_rsm_fetch (
   wire [ RSF_ROB_AW-1:0] next_now;
   wire                   issued_now;
   wire                   advance;
-  wire [     FetchW-1:0] start_word;
   wire [            1:0] ctl_err;
 
   // Walk over the chain, one cell every two cycles
@@ -92,11 +91,7 @@ module rsf_rsm_fetch (
   assign next_known = next_ok | link_rd_q;
   assign next_now = link_rd_q ? link_next : next_addr;
 
-  assign start_word = {
-    ready_epoch, ready_win, ready_addr, {RSF_ROB_AW{1'b0}}, ready_cells, ready_size, 4'b1000
-  };
-
-  assign fetch_rd_valid = fetch_send & ~issued & ~slot_take & slot_free;
+  assign fetch_rd_valid = fetch_send & ~issued & slot_free;
   assign fetch_rd_addr = cur_addr;
   assign slot_take = fetch_rd_go;
   assign issued_now = issued | slot_take;
@@ -118,7 +113,18 @@ module rsf_rsm_fetch (
           fetch_start = 1'b1;
           bad_start = ready_bad & ~ready_drop;
           fetch_state_d = (ready_drop || ready_bad) ? RSF_FSM_S2 : RSF_FSM_S1;
-          fetch_d = start_word;
+          fetch_d = {
+            ready_epoch,
+            ready_win,
+            ready_addr,
+            {RSF_ROB_AW{1'b0}},
+            ready_cells,
+            ready_size,
+            1'b1,
+            1'b0,
+            1'b0,
+            1'b0
+          };
         end
       end
       RSF_FSM_S1: begin
@@ -152,14 +158,6 @@ module rsf_rsm_fetch (
           link_rd
         };
       end
-    end
-
-    // A clean packet follows the last read of the one before at once, which
-    // makes up for the cycle the registered take costs.
-    if (slot_take && cur_last && ready_valid && !ready_drop && !ready_bad) begin
-      fetch_start = 1'b1;
-      fetch_state_d = RSF_FSM_S1;
-      fetch_d = start_word;
     end
 
     // A broken chain cannot be followed, so the engine stops in its error state

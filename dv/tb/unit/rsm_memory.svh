@@ -7,15 +7,11 @@ bit     [  2:0] owner_epoch [CELLS];
 int             free_addr   [    $];
 bit             read_pending = 0;
 bit     [  8:0] read_addr;
-bit             read_late = 0;
-bit     [  8:0] read_late_addr;
 
-// memory read port, data two cycles after the take as rsf_rob gives it
+// memory read port, one cycle of latency
 task automatic drive_memory();
-  rob_rd_valid = read_late;
-  if (read_late) rob_rd_data = memory[read_late_addr];
-  read_late = read_pending;
-  read_late_addr = read_addr;
+  rob_rd_valid = read_pending;
+  if (read_pending) rob_rd_data = memory[read_addr];
   rob_rd_ready = $urandom_range(99) < 80;
 endtask
 
