@@ -234,11 +234,13 @@ two-beat skid register and three cell assembly buffers and checks each packet
 at ``tlast``. The write stage in ``rsf_ing`` stores each cell at a spare
 address taken from the free list, chains the cells of a packet as they come
 and, at the last cell, appends the whole chain to its VOQ or returns it to the
-free list. The link RAM holds one word per cell: the next pointer and, in the
-last cell of a packet, the descriptor (length, bytes in the last cell,
-scheduled flag) of the packet that follows. A pop reads the cell buffer and
-the link word of the VOQ head in the cycle it arrives, and the cell leaves
-``RSF_POP_LAT`` (3) cycles later after SECDED correction.
+free list. ``rsf_ing_link`` holds the free list and the link RAM, which has
+one word per cell: the next pointer and, in the last cell of a packet, the
+descriptor (length, bytes in the last cell, scheduled flag) of the packet that
+follows. The length is stored whole rather than less one, because it goes
+from the decoder straight into the VOQ table. A pop reads the cell buffer and
+the link word of the VOQ head in the cycle it arrives, and ``rsf_ing_pop``
+returns the cell ``RSF_POP_LAT`` (3) cycles later after SECDED correction.
 
 The scheduled flag is the mode of the packet's class in the cycle of its
 first beat, so a packet never mixes modes, and packets already queued keep
@@ -295,7 +297,8 @@ it when.
    * - Table, ``rsf_ram_2p`` of 64 x 19 bits
      - head packet length, bytes in its last cell, cells already popped from
        it, scheduled flag, parity
-     - Only the pipeline reads it, one cycle after the request
+     - Only the pipeline reads it, one cycle after the request. It maps to
+       one 64 x 22 macro
    * - Head register file, 64 x 11 bits
      - head cell address
      - A pop must address the cell buffer and the link RAM in its own cycle
@@ -309,31 +312,49 @@ it when.
      - cells queued
      - The queue cap in ``rsf_ing_rx`` needs the count of the beat's VOQ in
        the cycle of the beat
-   * - Summary flops, 3 x 64 bits
+   * - Summary registers, 64 x 3 bits
      - ``ing_voq_nonempty``, ``ing_voq_sched``, head busy
      - Flush selection and the other units
 
-Each register file word is an ``rsf_preg`` with its own parity, so the
-pointers and counts have the same protection as before. The table word
-carries even parity and is initialized while the free list is built. We use
-parity rather than SECDED here because the 1,216 bits are flops (the RAM
-wrapper keeps tables of up to 4,096 bits out of macros), a single upset is
-the fault we must catch, and a correcting decoder would sit in the same
-stage-1 path as the link RAM decoder. The table is read every cycle, and
+Each register file word and each VOQ's summary bits are an ``rsf_preg`` with
+their own parity, so a write of one VOQ never waits for a parity tree over
+all 64. The table word carries even parity and is initialized while the
+free list is built. We use parity rather than SECDED here because a single
+upset is the fault we must catch, and a correcting decoder would sit in the
+same stage-1 path as the link RAM decoder. The table is read every cycle, and
 every word read after the init pass is checked whether a request uses it or
 not. A parity error is registered into the parity checker flag, which raises
 ``fault``. Because the init pass writes every word, a latent fault held
 during init is seen as soon as the pass ends.
 
 The pipeline takes one request per cycle, in this order of priority: a pop
-from rsf_spr, an append from the write stage, a flush step. Stage 0 reads the
-table word. Stage 1 computes the new word, writes it back, writes the head
-and count register files and loads the VOQ update register. A request in
-stage 0 for the VOQ that stage 1 writes gets the old word from the RAM, so the
-word written in the previous cycle is kept and forwarded. The register files
-are read in stage 1 and are always current, with one exception: an append
-writes its count in stage 0, so when stage 1 steps the same VOQ in that cycle
-the append's write already takes the step's cell off.
+from rsf_spr, an append from the write stage, a flush step.
+
+* Stage 0 reads the table word. An append reads its count and old tail and
+  writes its new count and tail here.
+* Stage 1 reads the count, computes the new table word, writes it back,
+  writes the count of a pop or flush step, sets the summary bits and loads
+  the update register and a pending head register.
+* In the next cycle the pending register writes the head register file.
+
+Three hazards are closed by forwarding, all for a request on the VOQ that
+an older request is still writing:
+
+* The table RAM returns the old word when stage 0 reads the word that stage 1
+  writes in the same cycle, so the last written word is kept for one cycle
+  and used instead.
+* A step in stage 1 writes its count at the end of the cycle, so an append in
+  stage 0 for the same VOQ takes the step's cell off its own count, and the
+  two writes are merged into the append's write.
+* The head pointer of a request is written two cycles after it, so a head
+  read in between takes it from the pending register.
+
+The link RAM decoder output arrives late in stage 1, so only the head length,
+scheduled flag and next pointer of a new head packet are taken from it. The
+cells that the update leaves out of ``ing_voq_upd_cells`` (the unsent rest of
+a started head packet) are counted from the old table word, and the head
+register file is written from the pending register rather than from the
+decoder.
 
 For a pop, stage 1 also has the link word of the popped cell. If the cell is
 not the last of its packet, the position advances. If it is the last and more
@@ -387,7 +408,11 @@ rsf_crd gives for it (or, for a scheduled packet, from its first pop) until
 the pop of its last cell, and also while a go request for the VOQ is waiting
 for its answer. So a packet that has started always finishes and the flush
 takes the packets behind it. To know about the go, rsf_ing watches
-``spr_go_valid``, ``spr_go_voq``, ``crd_go_done`` and ``crd_go_ok``. A credit
+``spr_go_valid``, ``spr_go_voq``, ``crd_go_done`` and ``crd_go_ok``. The walk
+sits in ``rsf_ing_flush``. It registers ``csr_ep_count`` and
+``crd_peer_lost`` before they enter the requests, which keeps the port inputs
+off the arbiter and the step decision, so a change takes effect one cycle
+late. A credit
 head that is not busy is never popped, because rsf_spr pops a credit packet
 only after its go. A scheduled head of a removed destination is popped by
 nobody, because rsf_spr pops no VOQ at or above the endpoint count. A lost

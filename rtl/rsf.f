@@ -3,6 +3,9 @@
 
 // ing
 rtl/ing/rsf_ing.v
+rtl/ing/rsf_ing_flush.v
+rtl/ing/rsf_ing_link.v
+rtl/ing/rsf_ing_pop.v
 rtl/ing/rsf_ing_rx.v
 rtl/ing/rsf_ing_voq.v
 

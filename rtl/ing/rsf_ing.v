@@ -1,10 +1,9 @@
 // Host ingress: segments packets into 64-byte cells, keeps them in the
 // 2,048-cell buffer and queues whole packets on 64 VOQs kept as linked lists
-// in the link RAM, next to a linked free list. rsf_ing_rx assembles cells and
-// checks packets, the write stage here stores cells and appends or drops the
-// packet chain at its end, and pops from rsf_spr read a cell back through a
-// three-stage pipeline with SECDED correction. Queues of lost or removed
-// destinations are flushed one cell per step through the pop path.
+// in the link RAM. rsf_ing_rx assembles cells and checks packets, and the
+// write stage here stores cells at spares from rsf_ing_link and appends or
+// drops the packet chain at its end. Pops go through rsf_ing_pop and the VOQ
+// pipeline, and rsf_ing_flush steps queues of lost or removed destinations.
 module rsf_ing (
     clk,
     rst_n,
@@ -117,31 +116,12 @@ module rsf_ing (
   localparam integer ReasonW = 3;
   localparam integer CellCntW = 6;
   localparam integer FlushOwedW = 8;
-  localparam integer SpareCntW = 2;
   localparam integer OwedW = 2;
-  localparam integer CheckW = 8;
-  localparam integer CbufCheckW = RSF_ECC_LANES * CheckW;
-  localparam integer SecdedW = 64;
-  localparam integer LenM1W = 5;
+  localparam integer SpareCntW = 2;
+  localparam [SpareCntW-1:0] SparesFull = 2;
   localparam integer LastCellIndex = RSF_CBUF_CELLS - 1;
   localparam [RSF_CBUF_AW-1:0] LastCell = LastCellIndex[RSF_CBUF_AW-1:0];
-  localparam [RSF_VOQ_CNT_W-1:0] AllCells = RSF_CBUF_CELLS[RSF_VOQ_CNT_W-1:0];
-  localparam [SpareCntW-1:0] SparesFull = 2;
-  localparam [SpareCntW-1:0] SpareOne = 1;
-  localparam [RSF_VOQ_CNT_W-1:0] AllocMinFree = 2;
   localparam [OwedW-1:0] OwedMax = {OwedW{1'b1}};
-
-  // Link word, low bits first: next pointer, the descriptor of the packet
-  // that starts at next (written only into a packet's last cell), one zero
-  // bit and 8 check bits.
-  // The Hsiao (72,64) code runs on the word zero-extended to 64 bits, and a
-  // correction that lands in the zero bits is reported as uncorrectable.
-  localparam integer LinkNextLo = 0;
-  localparam integer LinkLenLo = LinkNextLo + RSF_CBUF_AW;
-  localparam integer LinkBytesLo = LinkLenLo + LenM1W;
-  localparam integer LinkSched = LinkBytesLo + RSF_SIZE_W;
-  localparam integer LinkDescW = LinkSched + 1;
-  localparam integer LinkDataW = RSF_LINK_W - CheckW;
 
   // Init, run and error states
   localparam [RSF_FSM_W-1:0] StInit = RSF_FSM_S1;
@@ -198,83 +178,11 @@ module rsf_ing (
       .err  (init_perr)
   );
 
-  // Free list and spare cells
-  localparam integer FreeHeadLo = 0;
-  localparam integer FreeTailLo = FreeHeadLo + RSF_CBUF_AW;
-  localparam integer FreeCountLo = FreeTailLo + RSF_CBUF_AW;
-  localparam integer AllocBusy = FreeCountLo + RSF_VOQ_CNT_W;
-  localparam integer Spare0Lo = AllocBusy + 1;
-  localparam integer Spare1Lo = Spare0Lo + RSF_CBUF_AW;
-  localparam integer SpareCntLo = Spare1Lo + RSF_CBUF_AW;
-  localparam integer FreeW = SpareCntLo + SpareCntW;
-  localparam [FreeW-1:0] FreeReset = {
-    {SpareCntW{1'b0}},
-    {RSF_CBUF_AW{1'b0}},
-    {RSF_CBUF_AW{1'b0}},
-    1'b0,
-    AllCells,
-    LastCell,
-    {RSF_CBUF_AW{1'b0}}
-  };
-
-  wire [FreeW-1:0] free_q;
-  reg [FreeW-1:0] free_d;
-  wire free_perr;
-  wire [RSF_CBUF_AW-1:0] free_head_q;
-  wire [RSF_CBUF_AW-1:0] free_tail_q;
-  wire [RSF_VOQ_CNT_W-1:0] free_count_q;
-  wire alloc_busy_q;
-  wire [RSF_CBUF_AW-1:0] spare0_q;
-  wire [RSF_CBUF_AW-1:0] spare1_q;
-  wire [SpareCntW-1:0] spare_count_q;
-  wire [RSF_VOQ_CNT_W-1:0] free_cells;
-
-  assign free_head_q = free_q[FreeHeadLo+:RSF_CBUF_AW];
-  assign free_tail_q = free_q[FreeTailLo+:RSF_CBUF_AW];
-  assign free_count_q = free_q[FreeCountLo+:RSF_VOQ_CNT_W];
-  assign alloc_busy_q = free_q[AllocBusy];
-  assign spare0_q = free_q[Spare0Lo+:RSF_CBUF_AW];
-  assign spare1_q = free_q[Spare1Lo+:RSF_CBUF_AW];
-  assign spare_count_q = free_q[SpareCntLo+:SpareCntW];
-  assign free_cells    = free_count_q + {{(RSF_VOQ_CNT_W - SpareCntW) {1'b0}}, spare_count_q}
-      + {{(RSF_VOQ_CNT_W - 1) {1'b0}}, alloc_busy_q};
-
-  // Link RAM port A read decode, shared by pops and allocations
-  wire [RSF_LINK_W-1:0] link_rdata;
-  wire [SecdedW-1:0] link_fixed;
-  wire link_single_raw;
-  wire link_double_raw;
-  wire link_junk;
-  wire link_read_q;
-  wire link_single;
-  wire link_double;
-  wire [RSF_CBUF_AW-1:0] link_next;
-  wire [LenM1W-1:0] link_len;
-  wire [RSF_SIZE_W-1:0] link_bytes;
-  wire link_sched;
-
-  rsf_secded_dec u_link_dec (
-      .data      ({{(SecdedW - LinkDataW) {1'b0}}, link_rdata[LinkDataW-1:0]}),
-      .check     (link_rdata[RSF_LINK_W-1-:CheckW]),
-      .data_out  (link_fixed),
-      .err_single(link_single_raw),
-      .err_double(link_double_raw)
-  );
-
-  assign link_junk   = |link_fixed[SecdedW-1:LinkDescW];
-  assign link_single = link_read_q & link_single_raw & !link_junk;
-  assign link_double = link_read_q & (link_double_raw | link_junk);
-  assign link_next   = link_fixed[LinkNextLo+:RSF_CBUF_AW];
-  assign link_len    = link_fixed[LinkLenLo+:LenM1W];
-  assign link_bytes  = link_fixed[LinkBytesLo+:RSF_SIZE_W];
-  assign link_sched  = link_fixed[LinkSched];
-
   // Pop and flush step, first stage
   wire pop;
   wire [RSF_CBUF_AW-1:0] pop_head;
   wire flush_allow;
   wire flush_go;
-  wire [RSF_CBUF_AW-1:0] flush_head;
   wire step_sop;
   wire step_eop;
   wire [RSF_SIZE_W-1:0] step_size;
@@ -283,46 +191,17 @@ module rsf_ing (
 
   assign pop = spr_pop_valid;
 
-  // Pipeline control, stage 1 to 3
-  localparam integer PipeValid = 0;
-  localparam integer PipeTagLo = 1;
-  localparam integer PipeSop = PipeTagLo + RSF_PLANE_W;
-  localparam integer PipeEop = PipeSop + 1;
-  localparam integer PipeSizeLo = PipeEop + 1;
-  localparam integer PipeSingle = PipeSizeLo + RSF_SIZE_W;
-  localparam integer PipeDouble = PipeSingle + 1;
-  localparam integer PipeW = PipeDouble + 1;
-
-  wire [PipeW-1:0] pipe_s1_q;
-  reg [PipeW-1:0] pipe_s1_d;
-  wire [PipeW-1:0] pipe_s2_q;
-  reg [PipeW-1:0] pipe_s2_d;
-  wire [PipeW-1:0] pipe_s3_q;
-  reg [PipeW-1:0] pipe_s3_d;
-  wire s1_perr;
-  wire s2_perr;
-  wire s3_perr;
-  wire s1_valid;
-  wire s2_valid;
-
-  assign s1_valid = pipe_s1_q[PipeValid];
-  assign s2_valid = pipe_s2_q[PipeValid];
-
-  always @* begin
-    pipe_s1_d = {PipeW{1'b0}};
-    pipe_s1_d[PipeValid] = pop;
-    pipe_s1_d[PipeTagLo+:RSF_PLANE_W] = spr_pop_tag;
-  end
-
-  // The cell's place in its packet comes from the VOQ table one cycle on
-  always @* begin
-    pipe_s2_d = pipe_s1_q;
-    pipe_s2_d[PipeSop] = step_sop;
-    pipe_s2_d[PipeEop] = step_eop;
-    pipe_s2_d[PipeSizeLo+:RSF_SIZE_W] = step_size;
-    pipe_s2_d[PipeSingle] = s1_valid & link_single;
-    pipe_s2_d[PipeDouble] = s1_valid & link_double;
-  end
+  // Free list and link RAM
+  wire [RSF_CBUF_AW-1:0] spare0_q;
+  wire [SpareCntW-1:0] spare_count_q;
+  wire [RSF_VOQ_CNT_W-1:0] free_cells;
+  wire [RSF_CBUF_AW-1:0] link_next;
+  wire [RSF_SIZE_W-1:0] link_len;
+  wire [RSF_SIZE_W-1:0] link_bytes;
+  wire link_sched;
+  wire link_single;
+  wire link_double;
+  wire link_perr;
 
   // Write stage
   wire ent_valid;
@@ -406,202 +285,79 @@ module rsf_ing (
       .err  (chain_perr)
   );
 
-  // Allocation reads the head's link word. Back-to-back reads take the next
-  // address straight from the decoder, because one read every other cycle
-  // cannot keep up with 65-byte packets while pops hold the port. The list
-  // never gives out its last cell, so a read never meets an append's write.
-  wire alloc_issue;
-  wire alloc_done;
-  wire alloc_room;
-  wire [RSF_CBUF_AW-1:0] alloc_addr;
-
-  assign alloc_done = alloc_busy_q;
-  assign alloc_room = alloc_done ? ((spare_count_q == {SpareCntW{1'b0}})
-                                    | ((spare_count_q == SpareOne) & ws_store))
-                                 : (spare_count_q != SparesFull);
-  assign alloc_issue = run & !pop & !flush_go & alloc_room & (free_count_q >= AllocMinFree);
-  assign alloc_addr = alloc_done ? link_next : free_head_q;
-
-  always @* begin
-    free_d = free_q;
-
-    free_d[AllocBusy] = alloc_issue;
-
-    if (alloc_done) begin
-      free_d[FreeHeadLo+:RSF_CBUF_AW] = link_next;
-    end
-
-    if (pop) begin
-      free_d[FreeTailLo+:RSF_CBUF_AW] = pop_head;
-    end else if (flush_go) begin
-      free_d[FreeTailLo+:RSF_CBUF_AW] = flush_head;
-    end else if (ws_drop) begin
-      free_d[FreeTailLo+:RSF_CBUF_AW] = pkt_tail;
-    end
-
-    free_d[FreeCountLo+:RSF_VOQ_CNT_W] = free_count_q
-        + {{(RSF_VOQ_CNT_W - 1) {1'b0}}, pop | flush_go}
-        + (ws_drop ? {{(RSF_VOQ_CNT_W - CellCntW) {1'b0}}, pkt_len} : {RSF_VOQ_CNT_W{1'b0}})
-        - {{(RSF_VOQ_CNT_W - 1) {1'b0}}, alloc_issue};
-
-    // spare ring, taken from the front and filled at the back
-    case ({
-      alloc_done, ws_store
-    })
-      2'b01: begin
-        free_d[Spare0Lo+:RSF_CBUF_AW] = spare1_q;
-        free_d[SpareCntLo+:SpareCntW] = spare_count_q - 1'b1;
-      end
-      2'b10: begin
-        if (spare_count_q == {SpareCntW{1'b0}}) begin
-          free_d[Spare0Lo+:RSF_CBUF_AW] = free_head_q;
-        end else begin
-          free_d[Spare1Lo+:RSF_CBUF_AW] = free_head_q;
-        end
-        free_d[SpareCntLo+:SpareCntW] = spare_count_q + 1'b1;
-      end
-      2'b11: begin
-        if (spare_count_q == SparesFull) begin
-          free_d[Spare0Lo+:RSF_CBUF_AW] = spare1_q;
-          free_d[Spare1Lo+:RSF_CBUF_AW] = free_head_q;
-        end else begin
-          free_d[Spare0Lo+:RSF_CBUF_AW] = free_head_q;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  rsf_preg #(
-      .WIDTH      (FreeW),
-      .RESET_VALUE(FreeReset)
-  ) u_free (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (free_d),
-      .q    (free_q),
-      .err  (free_perr)
+  rsf_ing_link u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (sm_latent),
+      .run          (run),
+      .in_init      (in_init),
+      .init_index   (init_index_q),
+      .pop          (pop),
+      .flush_go     (flush_go),
+      .step_head    (pop_head),
+      .ws_store     (ws_store),
+      .ws_link      (ws_link),
+      .ws_append    (ws_append),
+      .ws_drop      (ws_drop),
+      .app_empty    (app_empty),
+      .app_old_tail (app_old_tail),
+      .pkt_head     (pkt_head),
+      .pkt_tail     (pkt_tail),
+      .pkt_len      (pkt_len),
+      .ent_bytes    (ent_bytes),
+      .ent_sched    (ent_sched),
+      .spare0_q     (spare0_q),
+      .spare_count_q(spare_count_q),
+      .free_cells   (free_cells),
+      .link_next    (link_next),
+      .link_len     (link_len),
+      .link_bytes   (link_bytes),
+      .link_sched   (link_sched),
+      .link_single  (link_single),
+      .link_double  (link_double),
+      .err          (link_perr)
   );
 
-  // A link read was issued last cycle
-  wire link_read_perr;
+  // Cell buffer and pop stages
+  wire cell_single;
+  wire uncorr_now;
+  wire pop_perr;
 
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_link_read (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (pop | flush_go | alloc_issue),
-      .q    (link_read_q),
-      .err  (link_read_perr)
-  );
-
-  // Link RAM, port A reads and port B writes
-  reg b_write;
-  reg [RSF_CBUF_AW-1:0] b_addr;
-  reg [LinkDataW-1:0] b_word;
-  wire [CheckW-1:0] b_check;
-
-  always @* begin
-    b_write = 1'b0;
-    b_addr  = free_tail_q;
-    b_word  = {LinkDataW{1'b0}};
-    if (in_init) begin
-      b_write = 1'b1;
-      b_addr = init_index_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = init_index_q + 1'b1;
-    end else if (pop) begin
-      b_write = 1'b1;
-      b_addr = free_tail_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = pop_head;
-    end else if (flush_go) begin
-      b_write = 1'b1;
-      b_addr = free_tail_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = flush_head;
-    end else if (ws_link) begin
-      b_write = 1'b1;
-      b_addr = spare0_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = spare1_q;
-    end else if (ws_append && !app_empty) begin
-      b_write = 1'b1;
-      b_addr = app_old_tail;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = pkt_head;
-      b_word[LinkLenLo+:LenM1W] = pkt_len[LenM1W-1:0] - 1'b1;
-      b_word[LinkBytesLo+:RSF_SIZE_W] = ent_bytes;
-      b_word[LinkSched] = ent_sched;
-    end else if (ws_drop) begin
-      b_write = 1'b1;
-      b_addr = free_tail_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = pkt_head;
-    end
-  end
-
-  wire [SecdedW-1:0] b_word_wide;
-  // Port B only writes
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RSF_LINK_W-1:0] link_b_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign b_word_wide = {{(SecdedW - LinkDataW) {1'b0}}, b_word};
-
-  rsf_secded_enc u_link_enc (
-      .data (b_word_wide),
-      .lat  (sm_latent),
-      .check(b_check)
-  );
-
-  rsf_ram_2p #(
-      .DEPTH (RSF_CBUF_CELLS),
-      .WIDTH (RSF_LINK_W),
-      .ADDR_W(RSF_CBUF_AW)
-  ) u_link_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .a_en   (pop | flush_go | alloc_issue),
-      .a_we   (1'b0),
-      .a_addr (pop ? pop_head : (flush_go ? flush_head : alloc_addr)),
-      .a_wdata({RSF_LINK_W{1'b0}}),
-      .a_rdata(link_rdata),
-      .b_en   (b_write),
-      .b_we   (1'b1),
-      .b_addr (b_addr),
-      .b_wdata({b_check, b_word}),
-      .b_rdata(link_b_rdata)
-  );
-
-  // Cell buffer, pops have the port
-  wire [CbufCheckW-1:0] cbuf_check;
-  wire [RSF_CELL_ECC_BITS-1:0] cbuf_rdata;
-
-  rsf_secded_enc_w #(
-      .LANES(RSF_ECC_LANES)
-  ) u_cbuf_enc (
-      .data (ent_data),
-      .lat  (sm_latent),
-      .check(cbuf_check)
-  );
-
-  rsf_ram_sp #(
-      .DEPTH (RSF_CBUF_CELLS),
-      .WIDTH (RSF_CELL_ECC_BITS),
-      .ADDR_W(RSF_CBUF_AW)
-  ) u_cbuf (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (pop | ws_store),
-      .we   (!pop),
-      .addr (pop ? pop_head : spare0_q),
-      .wdata({cbuf_check, ent_data}),
-      .rdata(cbuf_rdata)
+  rsf_ing_pop u_pop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lat        (sm_latent),
+      .pop        (pop),
+      .pop_tag    (spr_pop_tag),
+      .pop_head   (pop_head),
+      .ws_store   (ws_store),
+      .store_addr (spare0_q),
+      .ent_data   (ent_data),
+      .step_sop   (step_sop),
+      .step_eop   (step_eop),
+      .step_size  (step_size),
+      .link_single(link_single),
+      .link_double(link_double),
+      .cell_single(cell_single),
+      .uncorr_now (uncorr_now),
+      .cell_valid (ing_cell_valid),
+      .cell_tag   (ing_cell_tag),
+      .cell_data  (ing_cell_data),
+      .cell_sop   (ing_cell_sop),
+      .cell_eop   (ing_cell_eop),
+      .cell_size  (ing_cell_size),
+      .cell_uncorr(ing_cell_uncorr),
+      .err        (pop_perr)
   );
 
   // Queues. An uncorrectable next pointer still moves the head, so the rest
   // of that queue is lost and only the ECC2 flag tells.
   wire voq_perr;
+  wire flush_perr;
+  wire [RSF_VOQ_W-1:0] flush_voq;
+  wire [RSF_NUM_VOQ-1:0] voq_busy;
+  wire go_granted;
+  wire [RSF_VOQ_W-1:0] go_grant_voq;
   wire [RSF_VOQ_W-1:0] look_head_voq;
   wire [RSF_VOQ_CNT_W-1:0] look_head_cells;
   wire [RSF_VOQ_W-1:0] look_cur_voq;
@@ -616,9 +372,8 @@ module rsf_ing (
       .pop_valid      (pop),
       .pop_voq        (spr_pop_voq),
       .pop_head       (pop_head),
-      .flush_allow    (flush_allow),
       .flush_go       (flush_go),
-      .flush_head     (flush_head),
+      .flush_voq      (flush_voq),
       .s1_sop         (step_sop),
       .s1_eop         (step_eop),
       .s1_size        (step_size),
@@ -641,12 +396,8 @@ module rsf_ing (
       .look_head_cells(look_head_cells),
       .look_cur_voq   (look_cur_voq),
       .look_cur_cells (look_cur_cells),
-      .csr_ep_count   (csr_ep_count),
-      .peer_lost      (crd_peer_lost),
-      .go_valid       (spr_go_valid),
-      .go_voq         (spr_go_voq),
-      .go_done        (crd_go_done),
-      .go_ok          (crd_go_ok),
+      .go_granted     (go_granted),
+      .go_grant_voq   (go_grant_voq),
       .upd_valid      (ing_voq_upd_valid),
       .upd_voq        (ing_voq_upd_voq),
       .upd_cells      (ing_voq_upd_cells),
@@ -655,8 +406,31 @@ module rsf_ing (
       .upd_head_new   (ing_voq_upd_head_new),
       .voq_nonempty   (ing_voq_nonempty),
       .voq_sched      (ing_voq_sched),
+      .busy           (voq_busy),
       .table_bad      (table_bad),
       .err            (voq_perr)
+  );
+
+  rsf_ing_flush u_flush (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lat         (sm_latent),
+      .flush_allow (flush_allow),
+      .app_pending (ent_valid & ent_last),
+      .csr_ep_count(csr_ep_count),
+      .peer_lost   (crd_peer_lost),
+      .go_valid    (spr_go_valid),
+      .go_voq      (spr_go_voq),
+      .go_done     (crd_go_done),
+      .go_ok       (crd_go_ok),
+      .voq_nonempty(ing_voq_nonempty),
+      .voq_sched   (ing_voq_sched),
+      .busy        (voq_busy),
+      .go_granted  (go_granted),
+      .go_grant_voq(go_grant_voq),
+      .flush_go    (flush_go),
+      .flush_voq   (flush_voq),
+      .err         (flush_perr)
   );
 
   // Host side
@@ -699,103 +473,32 @@ module rsf_ing (
       .err            (rx_perr)
   );
 
-  // Pop, stages 2 and 3
-  reg [RSF_CELL_ECC_BITS-1:0] cell_s2_q;
-  reg [RSF_CELL_BITS-1:0] cell_s3_q;
-  wire [RSF_CELL_BITS-1:0] cell_fixed;
-  wire cell_single_raw;
-  wire cell_double_raw;
-  wire cell_single;
-  wire cell_double;
-
-  // RAM output is registered before the wide decoder
-  always @(posedge clk) begin
-    if (s1_valid) begin
-      cell_s2_q <= cbuf_rdata;
-    end
-  end
-
-  rsf_secded_dec_w #(
-      .LANES(RSF_ECC_LANES)
-  ) u_cbuf_dec (
-      .data      (cell_s2_q[RSF_CELL_BITS-1:0]),
-      .check     (cell_s2_q[RSF_CELL_ECC_BITS-1-:CbufCheckW]),
-      .data_out  (cell_fixed),
-      .err_single(cell_single_raw),
-      .err_double(cell_double_raw)
-  );
-
-  assign cell_single = s2_valid & cell_single_raw;
-  assign cell_double = s2_valid & cell_double_raw;
-
-  always @* begin
-    pipe_s3_d = pipe_s2_q;
-    pipe_s3_d[PipeSingle] = pipe_s2_q[PipeSingle] | cell_single;
-    pipe_s3_d[PipeDouble] = pipe_s2_q[PipeDouble] | cell_double;
-  end
-
-  always @(posedge clk) begin
-    if (s2_valid) begin
-      cell_s3_q <= cell_fixed;
-    end
-  end
-
-  rsf_preg #(
-      .WIDTH(PipeW)
-  ) u_pipe_s1 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (pipe_s1_d),
-      .q    (pipe_s1_q),
-      .err  (s1_perr)
-  );
-
-  rsf_preg #(
-      .WIDTH(PipeW)
-  ) u_pipe_s2 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (pipe_s2_d),
-      .q    (pipe_s2_q),
-      .err  (s2_perr)
-  );
-
-  rsf_preg #(
-      .WIDTH(PipeW)
-  ) u_pipe_s3 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (pipe_s3_d),
-      .q    (pipe_s3_q),
-      .err  (s3_perr)
-  );
-
-  assign ing_cell_valid  = pipe_s3_q[PipeValid];
-  assign ing_cell_tag    = pipe_s3_q[PipeTagLo+:RSF_PLANE_W];
-  assign ing_cell_sop    = pipe_s3_q[PipeSop];
-  assign ing_cell_eop    = pipe_s3_q[PipeEop];
-  assign ing_cell_size   = pipe_s3_q[PipeSizeLo+:RSF_SIZE_W];
-  assign ing_cell_uncorr = pipe_s3_q[PipeValid] & pipe_s3_q[PipeDouble];
-  assign ing_cell_data   = cell_s3_q;
-
   // Corrected errors, owed pulses when two land in one cycle
-  wire alloc_single;
   wire [OwedW-1:0] owed_q;
   reg [OwedW-1:0] owed_d;
   wire owed_perr;
   wire [OwedW:0] owed_sum;
   wire corr_evt;
 
-  assign alloc_single = alloc_done & link_single;
-  assign owed_sum = {1'b0, owed_q} + {{OwedW{1'b0}}, cell_single}
-      + {{OwedW{1'b0}}, s1_valid & link_single} + {{OwedW{1'b0}}, alloc_single}
-      + {{OwedW{1'b0}}, flush_s1 & link_single};
+  // At most one link word is read per cycle, so one single-bit flag covers
+  // pops, flush steps and allocations. It is counted a cycle late to keep
+  // the owed count off the link RAM decoder.
+  wire link_single_q;
+  wire link_single_perr;
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_link_single (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (link_single),
+      .q    (link_single_q),
+      .err  (link_single_perr)
+  );
+
+  assign owed_sum = {1'b0, owed_q} + {{OwedW{1'b0}}, cell_single} + {{OwedW{1'b0}}, link_single_q};
   assign corr_evt = owed_sum != {(OwedW + 1) {1'b0}};
 
   always @* begin
@@ -854,7 +557,7 @@ module rsf_ing (
   always @* begin
     for (reason_index = 0; reason_index < RSF_ING_NDROP; reason_index = reason_index + 1) begin
       if (reason_index == RSF_DROP_ING_UNCORR) begin
-        drop_now[reason_index] = pipe_s2_q[PipeValid] & pipe_s3_d[PipeDouble];
+        drop_now[reason_index] = uncorr_now;
       end else if (reason_index == RSF_DROP_ING_FLUSH) begin
         drop_now[reason_index] = flush_evt;
       end else begin
@@ -863,11 +566,12 @@ module rsf_ing (
     end
   end
 
-  localparam integer EvtW = RSF_ING_NDROP + 4;
+  localparam integer EvtW = RSF_ING_NDROP + 2;
   wire [EvtW-1:0] evt_q;
   wire evt_perr;
   wire link_double_q;
   wire table_bad_q;
+  wire ram_chk_perr;
 
   rsf_preg #(
       .WIDTH(EvtW)
@@ -876,22 +580,34 @@ module rsf_ing (
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({table_bad, link_double, corr_evt, ws_append, drop_now}),
+      .d    ({corr_evt, ws_append, drop_now}),
       .q    (evt_q),
       .err  (evt_perr)
+  );
+
+  // RAM checks in a register of their own, straight from the decoders
+  rsf_preg #(
+      .WIDTH(2)
+  ) u_ram_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({table_bad, link_double}),
+      .q    ({table_bad_q, link_double_q}),
+      .err  (ram_chk_perr)
   );
 
   assign ing_drop_evt = evt_q[RSF_ING_NDROP-1:0];
   assign ing_pkt_in_evt = evt_q[RSF_ING_NDROP];
   assign ing_ecc_corr_evt = evt_q[RSF_ING_NDROP+1];
-  assign link_double_q = evt_q[RSF_ING_NDROP+2];
-  assign table_bad_q = evt_q[RSF_ING_NDROP+3];
 
   // Checker flags. Register parity and FSM checks stay combinational on
   // their flops because rsf_sm registers them once more within its 2-cycle
   // budget. RAM checks go from the raw macro output into a flop.
-  assign ing_chk[RSF_CHK_PARITY] = table_bad_q | fsm_perr | init_perr | free_perr | chain_perr | link_read_perr
-      | voq_perr | rx_perr | s1_perr | s2_perr | s3_perr | owed_perr | flush_owed_perr | evt_perr;
+  assign ing_chk[RSF_CHK_PARITY] = table_bad_q | fsm_perr | init_perr | chain_perr | link_perr
+      | voq_perr | flush_perr | rx_perr | pop_perr | owed_perr | flush_owed_perr | evt_perr
+      | link_single_perr | ram_chk_perr;
   assign ing_chk[RSF_CHK_FSM] = fsm_bad;
   assign ing_chk[RSF_CHK_TVEC] = 1'b0;
   assign ing_chk[RSF_CHK_RELCMP] = 1'b0;

@@ -476,13 +476,14 @@ module rsf_ing_rx (
 
   assign beat_data = beat_tdata & keep_mask;
 
-  // The lane is written whether or not the beat is taken, which keeps the
-  // room check off the enables of the 1,536 data flops. A beat that waits
-  // writes the same lane again, and the buffer it writes is never full.
+  // The lane is written whether or not the beat is taken or its cell is
+  // stored, which keeps the packet checks off the enables of the 1,536 data
+  // flops. A beat that waits writes the same lane again, and the buffer it
+  // writes is never full, so a cell that is not stored only overwrites a
+  // buffer that nobody reads.
   wire data_load;
 
-  assign data_load = beat_valid & !hold & !full_q[fill_q]
-      & (cell_start ? want_store : pkt_q[PktCellStore]);
+  assign data_load = beat_valid & !full_q[fill_q];
 
   genvar buf_index;
   generate
