@@ -302,7 +302,8 @@ it when.
    * - Head register file, 64 x 11 bits
      - head cell address
      - A pop must address the cell buffer and the link RAM in its own cycle
-       to keep ``RSF_POP_LAT`` at 3
+       to keep ``RSF_POP_LAT`` at 3. Pops and flush steps have a read port
+       each, so the pop valid does not steer the address
    * - Tail register file, 64 x 11 bits
      - tail cell address
      - The append writes the old tail's link word in the write stage's own

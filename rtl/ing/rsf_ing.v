@@ -181,6 +181,7 @@ module rsf_ing (
   // Pop and flush step, first stage
   wire pop;
   wire [RSF_CBUF_AW-1:0] pop_head;
+  wire [RSF_CBUF_AW-1:0] flush_head;
   wire flush_allow;
   wire flush_go;
   wire step_sop;
@@ -294,7 +295,8 @@ module rsf_ing (
       .init_index   (init_index_q),
       .pop          (pop),
       .flush_go     (flush_go),
-      .step_head    (pop_head),
+      .pop_head     (pop_head),
+      .flush_head   (flush_head),
       .ws_store     (ws_store),
       .ws_link      (ws_link),
       .ws_append    (ws_append),
@@ -372,6 +374,7 @@ module rsf_ing (
       .pop_valid      (pop),
       .pop_voq        (spr_pop_voq),
       .pop_head       (pop_head),
+      .flush_head     (flush_head),
       .flush_go       (flush_go),
       .flush_voq      (flush_voq),
       .s1_sop         (step_sop),

@@ -12,7 +12,8 @@ module rsf_ing_link (
     init_index,
     pop,
     flush_go,
-    step_head,
+    pop_head,
+    flush_head,
     ws_store,
     ws_link,
     ws_append,
@@ -58,7 +59,8 @@ module rsf_ing_link (
 
   input wire pop;
   input wire flush_go;
-  input wire [RSF_CBUF_AW-1:0] step_head;
+  input wire [RSF_CBUF_AW-1:0] pop_head;
+  input wire [RSF_CBUF_AW-1:0] flush_head;
 
   input wire ws_store;
   input wire ws_link;
@@ -183,8 +185,10 @@ module rsf_ing_link (
       free_d[FreeHeadLo+:RSF_CBUF_AW] = link_next;
     end
 
-    if (pop || flush_go) begin
-      free_d[FreeTailLo+:RSF_CBUF_AW] = step_head;
+    if (pop) begin
+      free_d[FreeTailLo+:RSF_CBUF_AW] = pop_head;
+    end else if (flush_go) begin
+      free_d[FreeTailLo+:RSF_CBUF_AW] = flush_head;
     end else if (ws_drop) begin
       free_d[FreeTailLo+:RSF_CBUF_AW] = pkt_tail;
     end
@@ -288,55 +292,77 @@ module rsf_ing_link (
       .err  (link_read_perr)
   );
 
-  // Link RAM, port A reads and port B writes
-  reg b_write;
-  reg [RSF_CBUF_AW-1:0] b_addr;
-  reg [LinkDataW-1:0] b_word;
-  wire [CheckW-1:0] b_check;
+  // Link RAM, port A reads and port B writes. The append has an encoder of
+  // its own, so the empty check of its VOQ only picks the word at the end.
+  reg other_write;
+  reg [RSF_CBUF_AW-1:0] other_addr;
+  reg [LinkDataW-1:0] other_word;
+  wire [CheckW-1:0] other_check;
+  wire append_write;
+  reg [LinkDataW-1:0] append_word;
+  wire [CheckW-1:0] append_check;
+  wire b_write;
+  wire [RSF_CBUF_AW-1:0] b_addr;
+  wire [RSF_LINK_W-1:0] b_wdata;
 
   always @* begin
-    b_write = 1'b0;
-    b_addr  = free_tail_q;
-    b_word  = {LinkDataW{1'b0}};
+    other_write = 1'b0;
+    other_addr  = free_tail_q;
+    other_word  = {LinkDataW{1'b0}};
     if (in_init) begin
-      b_write = 1'b1;
-      b_addr = init_index;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = init_index + 1'b1;
-    end else if (pop || flush_go) begin
-      b_write = 1'b1;
-      b_addr = free_tail_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = step_head;
+      other_write = 1'b1;
+      other_addr = init_index;
+      other_word[LinkNextLo+:RSF_CBUF_AW] = init_index + 1'b1;
+    end else if (pop) begin
+      other_write = 1'b1;
+      other_addr = free_tail_q;
+      other_word[LinkNextLo+:RSF_CBUF_AW] = pop_head;
+    end else if (flush_go) begin
+      other_write = 1'b1;
+      other_addr = free_tail_q;
+      other_word[LinkNextLo+:RSF_CBUF_AW] = flush_head;
     end else if (ws_link) begin
-      b_write = 1'b1;
-      b_addr = spare0_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = spare1_q;
-    end else if (ws_append && !app_empty) begin
-      b_write = 1'b1;
-      b_addr = app_old_tail;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = pkt_head;
-      b_word[LinkLenLo+:RSF_SIZE_W] = pkt_len;
-      b_word[LinkBytesLo+:RSF_SIZE_W] = ent_bytes;
-      b_word[LinkSched] = ent_sched;
+      other_write = 1'b1;
+      other_addr = spare0_q;
+      other_word[LinkNextLo+:RSF_CBUF_AW] = spare1_q;
     end else if (ws_drop) begin
-      b_write = 1'b1;
-      b_addr = free_tail_q;
-      b_word[LinkNextLo+:RSF_CBUF_AW] = pkt_head;
+      other_write = 1'b1;
+      other_addr = free_tail_q;
+      other_word[LinkNextLo+:RSF_CBUF_AW] = pkt_head;
     end
   end
 
-  wire [SecdedW-1:0] b_word_wide;
+  // An append never meets the other writes, because it takes the write stage
+  always @* begin
+    append_word = {LinkDataW{1'b0}};
+    append_word[LinkNextLo+:RSF_CBUF_AW] = pkt_head;
+    append_word[LinkLenLo+:RSF_SIZE_W] = pkt_len;
+    append_word[LinkBytesLo+:RSF_SIZE_W] = ent_bytes;
+    append_word[LinkSched] = ent_sched;
+  end
+
+  assign append_write = ws_append & !app_empty;
+
+  rsf_secded_enc u_link_enc (
+      .data ({{(SecdedW - LinkDataW) {1'b0}}, other_word}),
+      .lat  (lat),
+      .check(other_check)
+  );
+
+  rsf_secded_enc u_append_enc (
+      .data ({{(SecdedW - LinkDataW) {1'b0}}, append_word}),
+      .lat  (lat),
+      .check(append_check)
+  );
+
+  assign b_write = append_write | other_write;
+  assign b_addr  = append_write ? app_old_tail : other_addr;
+  assign b_wdata = append_write ? {append_check, append_word} : {other_check, other_word};
+
   // Port B only writes
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RSF_LINK_W-1:0] link_b_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign b_word_wide = {{(SecdedW - LinkDataW) {1'b0}}, b_word};
-
-  rsf_secded_enc u_link_enc (
-      .data (b_word_wide),
-      .lat  (lat),
-      .check(b_check)
-  );
 
   rsf_ram_2p #(
       .DEPTH (RSF_CBUF_CELLS),
@@ -347,13 +373,13 @@ module rsf_ing_link (
       .rst_n  (rst_n),
       .a_en   (pop | flush_go | alloc_issue),
       .a_we   (1'b0),
-      .a_addr ((pop | flush_go) ? step_head : alloc_addr),
+      .a_addr (pop ? pop_head : (flush_go ? flush_head : alloc_addr)),
       .a_wdata({RSF_LINK_W{1'b0}}),
       .a_rdata(link_rdata),
       .b_en   (b_write),
       .b_we   (1'b1),
       .b_addr (b_addr),
-      .b_wdata({b_check, b_word}),
+      .b_wdata(b_wdata),
       .b_rdata(link_b_rdata)
   );
 

@@ -13,6 +13,7 @@ module rsf_ing_voq (
     pop_valid,
     pop_voq,
     pop_head,
+    flush_head,
     flush_go,
     flush_voq,
     s1_sop,
@@ -105,6 +106,7 @@ module rsf_ing_voq (
   input wire pop_valid;
   input wire [RSF_VOQ_W-1:0] pop_voq;
   output wire [RSF_CBUF_AW-1:0] pop_head;
+  output wire [RSF_CBUF_AW-1:0] flush_head;
 
   input wire flush_go;
   input wire [RSF_VOQ_W-1:0] flush_voq;
@@ -238,16 +240,18 @@ module rsf_ing_voq (
     end
   endgenerate
 
-  // Head read. Pops and flush steps never meet, so they share one port. The
-  // head of a step is written two cycles after its request, so a request in
-  // between takes it from the pending register.
-  wire [RSF_VOQ_W-1:0] head_read_voq;
-  wire pend_hit;
+  // Head reads. The head of a step is written two cycles after its request,
+  // so a read in between takes it from the pending register. Pops get a read
+  // port of their own to keep the pop valid off the cell buffer address.
+  wire pend_hit_pop;
+  wire pend_hit_flush;
 
-  assign head_read_voq = pop_valid ? pop_voq : flush_voq;
-  assign pend_hit = pend_q[PendValid] & (pend_q[PendVoqLo+:RSF_VOQ_W] == head_read_voq);
-  assign pop_head = pend_hit ? pend_q[PendHeadLo+:RSF_CBUF_AW]
-                             : head_bus[head_read_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign pend_hit_pop = pend_q[PendValid] & (pend_q[PendVoqLo+:RSF_VOQ_W] == pop_voq);
+  assign pend_hit_flush = pend_q[PendValid] & (pend_q[PendVoqLo+:RSF_VOQ_W] == flush_voq);
+  assign pop_head = pend_hit_pop ? pend_q[PendHeadLo+:RSF_CBUF_AW]
+                                 : head_bus[pop_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
+  assign flush_head = pend_hit_flush ? pend_q[PendHeadLo+:RSF_CBUF_AW]
+                                     : head_bus[flush_voq*RSF_CBUF_AW+:RSF_CBUF_AW];
   assign look_head_cells = cells_bus[look_head_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
   assign look_cur_cells = cells_bus[look_cur_voq*RSF_VOQ_CNT_W+:RSF_VOQ_CNT_W];
 
