@@ -34,16 +34,16 @@ module tb_ing_basic;
 
   // Reference queues. A packet is accepted at its last beat, becomes visible
   // with its append update and leaves with the update of its last pop.
-  packet_t accepted[VOQS][$];
-  packet_t visible[VOQS][$];
-  int      popped[VOQS];
-  longint  pop_tick[VOQS];
-  bit      pop_eop[VOQS];
-  bit      in_service[VOQS];
-  cell_t   expect_cells[$];
+  packet_t accepted          [        VOQS] [$];
+  packet_t visible           [        VOQS] [$];
+  int      popped            [        VOQS];
+  longint  pop_tick          [        VOQS];
+  bit      pop_eop           [        VOQS];
+  bit      in_service        [        VOQS];
+  cell_t   expect_cells      [           $];
 
-  int      drops_expected[DROP_REASONS];
-  int      drops_seen[DROP_REASONS];
+  int      drops_expected    [DROP_REASONS];
+  int      drops_seen        [DROP_REASONS];
   int      good_expected = 0;
   int      good_seen = 0;
   int      updates_seen = 0;
@@ -80,25 +80,25 @@ module tb_ing_basic;
     bit dest_ok = dest != 0 && dest < 4;
     payload = new[bytes];
     foreach (payload[i]) payload[i] = 8'($urandom);
-    packet.voq = dest * 4 + class_index;
+    packet.voq   = dest * 4 + class_index;
     packet.bytes = bytes;
     for (int chunk = 0; chunk < (bytes + 63) / 64; chunk++) begin
       bit [511:0] data = '0;
       for (int offset = 0; offset < 64 && chunk * 64 + offset < bytes; offset++)
-        data[offset*8+:8] = payload[chunk*64+offset];
+      data[offset*8+:8] = payload[chunk*64+offset];
       packet.cells.push_back(data);
     end
     for (int beat = 0; beat < beats; beat++) begin
       int left = bytes - beat * 16;
       @(negedge clk);
       s_axis_tvalid = 1;
-      s_axis_tdest = 4'(dest);
-      s_axis_tuser = 2'(class_index);
-      s_axis_tlast = beat == beats - 1;
-      s_axis_tkeep = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
-      s_axis_tdata = '0;
+      s_axis_tdest  = 4'(dest);
+      s_axis_tuser  = 2'(class_index);
+      s_axis_tlast  = beat == beats - 1;
+      s_axis_tkeep  = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
+      s_axis_tdata  = '0;
       for (int offset = 0; offset < 16 && offset < left; offset++)
-        s_axis_tdata[offset*8+:8] = payload[beat*16+offset];
+      s_axis_tdata[offset*8+:8] = payload[beat*16+offset];
       #1;
       while (!s_axis_tready) begin
         @(negedge clk);
@@ -141,15 +141,15 @@ module tb_ing_basic;
     in_service[voq] = 1;
     @(negedge clk);
     spr_go_valid = 1;
-    spr_go_voq = 6'(voq);
+    spr_go_voq   = 6'(voq);
     @(negedge clk);
     spr_go_valid = 0;
     repeat (GO_LAT - 1) @(negedge clk);
     crd_go_done = 1;
-    crd_go_ok = 1;
+    crd_go_ok   = 1;
     @(negedge clk);
     crd_go_done = 0;
-    crd_go_ok = 0;
+    crd_go_ok   = 0;
     foreach (packet.cells[index]) begin
       cell_t entry;
       @(negedge clk);
@@ -164,7 +164,7 @@ module tb_ing_basic;
       entry.size = cell_size(packet.bytes, index);
       expect_cells.push_back(entry);
       pop_tick[voq] = tick;
-      pop_eop[voq] = entry.eop;
+      pop_eop[voq]  = entry.eop;
       @(negedge clk);
       spr_pop_valid = 0;
       repeat ($urandom_range(2, 4)) @(negedge clk);
@@ -195,14 +195,23 @@ module tb_ing_basic;
     if (expect_cells.size() != 0 && expect_cells[0].due == tick) begin
       automatic cell_t entry = expect_cells.pop_front();
       cells_seen++;
-      if (!ing_cell_valid) fail("no entry three cycles after its pop");
+      if (!ing_cell_valid) fail("no cell three cycles after its pop");
       else if (ing_cell_tag != entry.tag || ing_cell_sop != entry.sop || ing_cell_eop != entry.eop
                || ing_cell_size != entry.size || ing_cell_uncorr)
-        fail($sformatf("entry tag %0d sop %0b eop %0b size %0d uncorr %0b, expected %0d %0b %0b %0d 0",
-                       ing_cell_tag, ing_cell_sop, ing_cell_eop, ing_cell_size, ing_cell_uncorr,
-                       entry.tag, entry.sop, entry.eop, entry.size));
-      else if (ing_cell_data != entry.data) fail("entry data differs");
-    end else if (ing_cell_valid) fail("entry without a pop");
+        fail($sformatf(
+             "cell tag %0d sop %0b eop %0b size %0d uncorr %0b, expected %0d %0b %0b %0d 0",
+             ing_cell_tag,
+             ing_cell_sop,
+             ing_cell_eop,
+             ing_cell_size,
+             ing_cell_uncorr,
+             entry.tag,
+             entry.sop,
+             entry.eop,
+             entry.size
+             ));
+      else if (ing_cell_data != entry.data) fail("cell data differs");
+    end else if (ing_cell_valid) fail("cell without a pop");
   end
 
   // VOQ updates against the reference. An update two cycles after a pop of
@@ -228,13 +237,26 @@ module tb_ing_basic;
         head_new = visible[voq].size() == 0;
         visible[voq].push_back(accepted[voq].pop_front());
       end
-      if (int'(ing_voq_upd_cells) != visible_cells(voq)
-          || int'(ing_voq_upd_head_len) != head_length(voq)
-          || ing_voq_upd_head_new != head_new || ing_voq_upd_head_sched)
+      if (int'(ing_voq_upd_cells) != visible_cells(
+              voq
+          ) || int'(ing_voq_upd_head_len) != head_length(
+              voq
+          ) || ing_voq_upd_head_new != head_new || ing_voq_upd_head_sched)
         fail($sformatf(
              "VOQ %0d update cells %0d len %0d new %0b sched %0b, expected %0d %0d %0b 0",
-             voq, ing_voq_upd_cells, ing_voq_upd_head_len, ing_voq_upd_head_new,
-             ing_voq_upd_head_sched, visible_cells(voq), head_length(voq), head_new));
+             voq,
+             ing_voq_upd_cells,
+             ing_voq_upd_head_len,
+             ing_voq_upd_head_new,
+             ing_voq_upd_head_sched,
+             visible_cells(
+                 voq
+             ),
+             head_length(
+                 voq
+             ),
+             head_new
+             ));
       if (ing_voq_nonempty[voq] != (head_length(voq) != 0))
         fail($sformatf("VOQ %0d nonempty flag %0b", voq, ing_voq_nonempty[voq]));
     end
@@ -244,7 +266,7 @@ module tb_ing_basic;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int reason = 0; reason < DROP_REASONS; reason++)
-        if (ing_drop_evt[reason]) drops_seen[reason]++;
+      if (ing_drop_evt[reason]) drops_seen[reason]++;
       if (ing_pkt_in_evt) good_seen++;
       if (ing_chk != '0) fail($sformatf("checker flags %b", ing_chk));
       if (ing_voq_sched != '0) fail("scheduled flag on a credit-only run");
@@ -266,9 +288,13 @@ module tb_ing_basic;
     if (good_seen != good_expected)
       fail($sformatf("%0d packets counted in, expected %0d", good_seen, good_expected));
     for (int reason = 0; reason < DROP_REASONS; reason++)
-      if (drops_seen[reason] != drops_expected[reason])
-        fail($sformatf("drop reason %0d counted %0d, expected %0d", reason, drops_seen[reason],
-                       drops_expected[reason]));
+    if (drops_seen[reason] != drops_expected[reason])
+      fail($sformatf(
+           "drop reason %0d counted %0d, expected %0d",
+           reason,
+           drops_seen[reason],
+           drops_expected[reason]
+           ));
     $display("%0d good packets, %0d cells, %0d updates, drops runt %0d giant %0d dest %0d",
              good_seen, cells_seen, updates_seen, drops_seen[RUNT], drops_seen[GIANT],
              drops_seen[DEST]);
