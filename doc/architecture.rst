@@ -384,7 +384,7 @@ packet that has started. ``ing_voq_upd_head_new`` is set for an append to an
 empty VOQ and for a pop or flush step of a head packet's last cell with
 another packet behind it. A pop at cycle t gives its update at t + 2, well
 before a later pop of the same VOQ (no earlier than t + 4) returns data at
-t + 7. The summary flops change in the same cycle as the update register.
+t + 7. The summary registers change in the same cycle as the update register.
 
 Flushes
 ~~~~~~~
