@@ -977,6 +977,32 @@ the pin rises rather than 3 or 4. A second edge while one waits to act is
 ignored, which only matters for a pin that toggles faster than the 3-cycle
 minimum high time allows.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pulse, seen when it acts
+     - Effect
+   * - Armed with ``TB_CTRL.ARM``
+     - The timebase takes ``TB_LOAD``, the lock is set, and the counters
+       restart unless they are already at the end of a superframe
+   * - Not locked, not armed
+     - The counters restart, the timebase runs on
+   * - Locked, within one cycle of the boundary
+     - Nothing moves
+   * - Locked, further off
+     - The counters restart and the timebase steps to the nearest nominal
+       boundary value, ``PULSE_OFFGRID`` is raised
+   * - No pulse in a superframe
+     - ``PULSE_MISSING`` is raised and the counters run on
+
+The calendar entry of each plane's next slot is read one slot ahead, plane
+p in phase 4p - 1, so plane 0 reads two slots ahead. A realignment clears
+every entry register and reads plane 0's slot 1 in the realigning cycle, so
+slot 0 after it carries no scheduled cell on any plane. The swap of banks,
+the sweep that clears both banks after reset and the APB access to the
+shadow bank are described in the interface specification.
+
 Reassembly
 ----------
 
@@ -1063,28 +1089,6 @@ link RAM, so the figures are the worst case for the check.
 .. list-table::
    :header-rows: 1
    :widths: 30 70
-
-   * - Pulse, seen when it acts
-     - Effect
-   * - Armed with ``TB_CTRL.ARM``
-     - The timebase takes ``TB_LOAD``, the lock is set, and the counters
-       restart unless they are already at the end of a superframe
-   * - Not locked, not armed
-     - The counters restart, the timebase runs on
-   * - Locked, within one cycle of the boundary
-     - Nothing moves
-   * - Locked, further off
-     - The counters restart and the timebase steps to the nearest nominal
-       boundary value, ``PULSE_OFFGRID`` is raised
-   * - No pulse in a superframe
-     - ``PULSE_MISSING`` is raised and the counters run on
-
-The calendar entry of each plane's next slot is read one slot ahead, plane
-p in phase 4p - 1, so plane 0 reads two slots ahead. A realignment clears
-every entry register and reads plane 0's slot 1 in the realigning cycle, so
-slot 0 after it carries no scheduled cell on any plane. The swap of banks,
-the sweep that clears both banks after reset and the APB access to the
-shadow bank are described in the interface specification.
 
    * - Cost
      - Figure
