@@ -88,7 +88,7 @@ module rsf_csr (
   localparam integer TimeHiW = RSF_TIME_W - DataW;
   localparam integer QuantumW = RSF_NUM_CLASSES * RSF_QUANTUM_W;
   localparam integer ModeW = RSF_NUM_CLASSES * RSF_MODE_W;
-  localparam integer NumErr = 31;
+  localparam integer NumErr = 5;
 
   // Traffic counters, indexed by word offset from the first one
   localparam [DataW-1:0] TrafficBase = {16'd0, RSF_REG_TX_CELLS_BASE};
@@ -113,10 +113,6 @@ module rsf_csr (
   localparam integer DropIndexW = 5;
   localparam integer TrafficIndexW = 4;
   localparam integer CalStatusBank = 0;
-
-  localparam [RSF_D_W-1:0] DelayMin = RSF_D_MIN[RSF_D_W-1:0];
-  localparam [RSF_D_W-1:0] DelayMax = RSF_D_MAX[RSF_D_W-1:0];
-  localparam [RSF_PART_W-1:0] PartMax = RSF_PART_MAX[RSF_PART_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -226,55 +222,22 @@ module rsf_csr (
   wire [DataW-1:0] write_data;
 
   // register values
-  wire enable_q;
-  wire fail_silent_q;
-  wire [RSF_EP_W-1:0] ep_id_q;
   wire commit_pend_q;
   wire [RSF_NUM_PLANES-1:0] plane_mask_sh_q;
   wire [RSF_EPCNT_W-1:0] ep_count_sh_q;
   wire [ModeW-1:0] class_mode_sh_q;
   wire [RSF_D_W-1:0] delay_sh_q;
-  wire [RSF_D_W-1:0] delay_clamped;
-  wire [RSF_PART_W-1:0] part_clamped;
-  wire apply_shadow;
-  wire [DataW-1:0] tb_load_lo_q;
-  wire [TimeHiW-1:0] tb_load_hi_q;
   wire [TimeHiW-1:0] tb_now_hi_q;
-  wire tb_arm_q;
-  wire cal_arm_q;
   wire [RSF_INT_W-1:0] int_status_q;
   wire [RSF_INT_W-1:0] int_enable_q;
   // statistics
   wire [RSF_NUM_DROPS*DataW-1:0] drop_count;
   wire [NumTraffic*DataW-1:0] traffic_count;
   wire [NumTraffic-1:0] traffic_event;
-  wire [RSF_NUM_DROPS-1:0] drop_clear;
-  wire [NumTraffic-1:0] traffic_clear;
+  wire [RSF_NUM_DROPS-1:0] drop_load;
+  wire [NumTraffic-1:0] traffic_load;
 
   // write enables
-  wire we_ctrl;
-  wire we_ep_id;
-  wire we_commit;
-  wire we_plane_mask;
-  wire we_ep_count;
-  wire we_class_mode;
-  wire we_delay;
-  wire we_peer_en;
-  wire we_ka_period;
-  wire we_ka_timeout;
-  wire we_refresh;
-  wire we_quiet;
-  wire we_gap_timeout;
-  wire we_sched_timeout;
-  wire we_sched_part;
-  wire we_quantum;
-  wire we_drain_rate;
-  wire we_voq_cap;
-  wire we_tv_period;
-  wire we_tb_load_lo;
-  wire we_tb_load_hi;
-  wire we_tb_ctrl;
-  wire we_cal_ctrl;
   wire we_int_status;
   wire we_int_enable;
 
@@ -315,10 +278,10 @@ module rsf_csr (
     case (paddr)
       RSF_REG_ID: read_value = RSF_ID_VALUE;
       RSF_REG_CTRL: begin
-        read_value[RSF_CTRL_ENABLE] = enable_q;
-        read_value[RSF_CTRL_FAIL_SILENT] = fail_silent_q;
+        read_value[RSF_CTRL_ENABLE] = csr_enable;
+        read_value[RSF_CTRL_FAIL_SILENT] = csr_fail_silent;
       end
-      RSF_REG_EP_ID: read_value[RSF_EP_W-1:0] = ep_id_q;
+      RSF_REG_EP_ID: read_value[RSF_EP_W-1:0] = csr_ep_id;
       RSF_REG_STATUS: begin
         read_value[RSF_STATUS_LOCKED] = cal_locked;
         read_value[RSF_STATUS_QUIET] = crd_quiet;
@@ -348,12 +311,12 @@ module rsf_csr (
       RSF_REG_DRAIN_RATE: read_value[RSF_TMO_W-1:0] = csr_drain_rate;
       RSF_REG_VOQ_CAP: read_value[RSF_VOQ_CNT_W-1:0] = csr_voq_cap;
       RSF_REG_TV_PERIOD: read_value[RSF_TMO_W-1:0] = csr_tv_period;
-      RSF_REG_TB_LOAD_LO: read_value = tb_load_lo_q;
-      RSF_REG_TB_LOAD_HI: read_value[TimeHiW-1:0] = tb_load_hi_q;
-      RSF_REG_TB_CTRL: read_value[RSF_TB_CTRL_ARM] = tb_arm_q;
+      RSF_REG_TB_LOAD_LO: read_value = csr_tb_load[DataW-1:0];
+      RSF_REG_TB_LOAD_HI: read_value[TimeHiW-1:0] = csr_tb_load[RSF_TIME_W-1:DataW];
+      RSF_REG_TB_CTRL: read_value[RSF_TB_CTRL_ARM] = csr_tb_arm;
       RSF_REG_TB_NOW_LO: read_value = cal_time[DataW-1:0];
       RSF_REG_TB_NOW_HI: read_value[TimeHiW-1:0] = tb_now_hi_q;
-      RSF_REG_CAL_CTRL: read_value[RSF_CAL_CTRL_ARM] = cal_arm_q;
+      RSF_REG_CAL_CTRL: read_value[RSF_CAL_CTRL_ARM] = csr_cal_swap_arm;
       RSF_REG_CAL_STATUS: read_value[CalStatusBank] = cal_bank;
       RSF_REG_INT_STATUS: read_value[RSF_INT_W-1:0] = int_status_q;
       RSF_REG_INT_ENABLE: read_value[RSF_INT_W-1:0] = int_enable_q;
@@ -373,29 +336,6 @@ module rsf_csr (
 
   assign write_data = pwdata;
 
-  assign we_ctrl = write_access & (paddr == RSF_REG_CTRL);
-  assign we_ep_id = write_access & (paddr == RSF_REG_EP_ID);
-  assign we_commit = write_access & (paddr == RSF_REG_COMMIT);
-  assign we_plane_mask = write_access & (paddr == RSF_REG_PLANE_MASK);
-  assign we_ep_count = write_access & (paddr == RSF_REG_EP_COUNT);
-  assign we_class_mode = write_access & (paddr == RSF_REG_CLASS_MODE);
-  assign we_delay = write_access & (paddr == RSF_REG_DELAY);
-  assign we_peer_en = write_access & (paddr == RSF_REG_PEER_EN);
-  assign we_ka_period = write_access & (paddr == RSF_REG_KA_PERIOD);
-  assign we_ka_timeout = write_access & (paddr == RSF_REG_KA_TIMEOUT);
-  assign we_refresh = write_access & (paddr == RSF_REG_REFRESH);
-  assign we_quiet = write_access & (paddr == RSF_REG_QUIET);
-  assign we_gap_timeout = write_access & (paddr == RSF_REG_GAP_TIMEOUT);
-  assign we_sched_timeout = write_access & (paddr == RSF_REG_SCHED_TIMEOUT);
-  assign we_sched_part = write_access & (paddr == RSF_REG_SCHED_PART);
-  assign we_quantum = write_access & (paddr == RSF_REG_QUANTUM);
-  assign we_drain_rate = write_access & (paddr == RSF_REG_DRAIN_RATE);
-  assign we_voq_cap = write_access & (paddr == RSF_REG_VOQ_CAP);
-  assign we_tv_period = write_access & (paddr == RSF_REG_TV_PERIOD);
-  assign we_tb_load_lo = write_access & (paddr == RSF_REG_TB_LOAD_LO);
-  assign we_tb_load_hi = write_access & (paddr == RSF_REG_TB_LOAD_HI);
-  assign we_tb_ctrl = write_access & (paddr == RSF_REG_TB_CTRL);
-  assign we_cal_ctrl = write_access & (paddr == RSF_REG_CAL_CTRL);
   assign we_int_status = write_access & (paddr == RSF_REG_INT_STATUS);
   assign we_int_enable = write_access & (paddr == RSF_REG_INT_ENABLE);
 
@@ -463,362 +403,46 @@ module rsf_csr (
   assign csr_cal_addr = cal_addr_q;
   assign csr_cal_wr_data = cal_wdata_q;
 
-  // control
-  rsf_preg #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b10)
-  ) u_ctrl (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_ctrl),
-      .d    ({write_data[RSF_CTRL_FAIL_SILENT], write_data[RSF_CTRL_ENABLE]}),
-      .q    ({fail_silent_q, enable_q}),
-      .err  (reg_err[2])
+  // configuration registers
+  rsf_csr_cfg u_cfg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lat              (sm_latent),
+      .write_access     (write_access),
+      .paddr            (paddr),
+      .write_data       (write_data),
+      .cal_sf_start     (cal_sf_start),
+      .cal_tb_loaded    (cal_tb_loaded),
+      .cal_swapped      (cal_swapped),
+      .csr_enable       (csr_enable),
+      .csr_fail_silent  (csr_fail_silent),
+      .csr_ep_id        (csr_ep_id),
+      .csr_plane_mask   (csr_plane_mask),
+      .csr_ep_count     (csr_ep_count),
+      .csr_class_mode   (csr_class_mode),
+      .csr_delay        (csr_delay),
+      .csr_peer_en      (csr_peer_en),
+      .csr_ka_period    (csr_ka_period),
+      .csr_ka_timeout   (csr_ka_timeout),
+      .csr_refresh      (csr_refresh),
+      .csr_quiet        (csr_quiet),
+      .csr_gap_timeout  (csr_gap_timeout),
+      .csr_sched_timeout(csr_sched_timeout),
+      .csr_sched_part   (csr_sched_part),
+      .csr_quantum      (csr_quantum),
+      .csr_drain_rate   (csr_drain_rate),
+      .csr_voq_cap      (csr_voq_cap),
+      .csr_tv_period    (csr_tv_period),
+      .csr_tb_load      (csr_tb_load),
+      .csr_tb_arm       (csr_tb_arm),
+      .csr_cal_swap_arm (csr_cal_swap_arm),
+      .commit_pend      (commit_pend_q),
+      .plane_mask_sh    (plane_mask_sh_q),
+      .ep_count_sh      (ep_count_sh_q),
+      .class_mode_sh    (class_mode_sh_q),
+      .delay_sh         (delay_sh_q),
+      .err              (reg_err[3])
   );
-
-  assign csr_enable = enable_q;
-  assign csr_fail_silent = fail_silent_q;
-
-  rsf_preg #(
-      .WIDTH(RSF_EP_W)
-  ) u_ep_id (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_ep_id),
-      .d    (write_data[RSF_EP_W-1:0]),
-      .q    (ep_id_q),
-      .err  (reg_err[3])
-  );
-
-  assign csr_ep_id = ep_id_q;
-
-  // shadowed modes
-  // A commit written in the same cycle as a superframe start stays pending
-  // for the next boundary, because the set has priority over the clear.
-  assign apply_shadow = commit_pend_q & cal_sf_start;
-
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_commit_pend (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ((we_commit & write_data[0]) | (commit_pend_q & ~cal_sf_start)),
-      .q    (commit_pend_q),
-      .err  (reg_err[4])
-  );
-
-  // D and the scheduled partition are clamped on write to keep them legal.
-  assign delay_clamped = (write_data < RSF_D_MIN) ? DelayMin :
-                         (write_data > RSF_D_MAX) ? DelayMax : write_data[RSF_D_W-1:0];
-  assign part_clamped = (write_data > RSF_PART_MAX) ? PartMax : write_data[RSF_PART_W-1:0];
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_PLANES),
-      .RESET_VALUE(RSF_DEF_PLANE_MASK)
-  ) u_plane_mask_sh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_plane_mask),
-      .d    (write_data[RSF_NUM_PLANES-1:0]),
-      .q    (plane_mask_sh_q),
-      .err  (reg_err[5])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_EPCNT_W),
-      .RESET_VALUE(RSF_DEF_EP_COUNT)
-  ) u_ep_count_sh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_ep_count),
-      .d    (write_data[RSF_EPCNT_W-1:0]),
-      .q    (ep_count_sh_q),
-      .err  (reg_err[6])
-  );
-
-  rsf_preg #(
-      .WIDTH(ModeW),
-      .RESET_VALUE(RSF_DEF_CLASS_MODE)
-  ) u_class_mode_sh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_class_mode),
-      .d    (write_data[ModeW-1:0]),
-      .q    (class_mode_sh_q),
-      .err  (reg_err[7])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_D_W),
-      .RESET_VALUE(RSF_DEF_DELAY)
-  ) u_delay_sh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_delay),
-      .d    (delay_clamped),
-      .q    (delay_sh_q),
-      .err  (reg_err[8])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_NUM_PLANES),
-      .RESET_VALUE(RSF_DEF_PLANE_MASK)
-  ) u_plane_mask (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (apply_shadow),
-      .d    (plane_mask_sh_q),
-      .q    (csr_plane_mask),
-      .err  (reg_err[9])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_EPCNT_W),
-      .RESET_VALUE(RSF_DEF_EP_COUNT)
-  ) u_ep_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (apply_shadow),
-      .d    (ep_count_sh_q),
-      .q    (csr_ep_count),
-      .err  (reg_err[10])
-  );
-
-  rsf_preg #(
-      .WIDTH(ModeW),
-      .RESET_VALUE(RSF_DEF_CLASS_MODE)
-  ) u_class_mode (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (apply_shadow),
-      .d    (class_mode_sh_q),
-      .q    (csr_class_mode),
-      .err  (reg_err[11])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_D_W),
-      .RESET_VALUE(RSF_DEF_DELAY)
-  ) u_delay (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (apply_shadow),
-      .d    (delay_sh_q),
-      .q    (csr_delay),
-      .err  (reg_err[12])
-  );
-
-  // direct configuration
-  rsf_preg #(
-      .WIDTH(RSF_NUM_EP),
-      .RESET_VALUE(RSF_DEF_PEER_EN)
-  ) u_peer_en (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_peer_en),
-      .d    (write_data[RSF_NUM_EP-1:0]),
-      .q    (csr_peer_en),
-      .err  (reg_err[13])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_KA_PERIOD)
-  ) u_ka_period (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_ka_period),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_ka_period),
-      .err  (reg_err[14])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_KA_TIMEOUT)
-  ) u_ka_timeout (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_ka_timeout),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_ka_timeout),
-      .err  (reg_err[15])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_REFRESH)
-  ) u_refresh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_refresh),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_refresh),
-      .err  (reg_err[16])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_QUIET)
-  ) u_quiet (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_quiet),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_quiet),
-      .err  (reg_err[17])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_GAP_TIMEOUT)
-  ) u_gap_timeout (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_gap_timeout),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_gap_timeout),
-      .err  (reg_err[18])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_SCHED_TIMEOUT)
-  ) u_sched_timeout (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_sched_timeout),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_sched_timeout),
-      .err  (reg_err[19])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_PART_W),
-      .RESET_VALUE(RSF_DEF_SCHED_PART)
-  ) u_sched_part (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_sched_part),
-      .d    (part_clamped),
-      .q    (csr_sched_part),
-      .err  (reg_err[20])
-  );
-
-  rsf_preg #(
-      .WIDTH(QuantumW),
-      .RESET_VALUE(RSF_DEF_QUANTUM)
-  ) u_quantum (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_quantum),
-      .d    (write_data[QuantumW-1:0]),
-      .q    (csr_quantum),
-      .err  (reg_err[21])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_DRAIN_RATE)
-  ) u_drain_rate (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_drain_rate),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_drain_rate),
-      .err  (reg_err[22])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_VOQ_CNT_W),
-      .RESET_VALUE(RSF_DEF_VOQ_CAP)
-  ) u_voq_cap (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_voq_cap),
-      .d    (write_data[RSF_VOQ_CNT_W-1:0]),
-      .q    (csr_voq_cap),
-      .err  (reg_err[23])
-  );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W),
-      .RESET_VALUE(RSF_DEF_TV_PERIOD)
-  ) u_tv_period (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_tv_period),
-      .d    (write_data[RSF_TMO_W-1:0]),
-      .q    (csr_tv_period),
-      .err  (reg_err[24])
-  );
-
-  // timebase load and arm
-  rsf_preg #(
-      .WIDTH(DataW)
-  ) u_tb_load_lo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_tb_load_lo),
-      .d    (write_data),
-      .q    (tb_load_lo_q),
-      .err  (reg_err[25])
-  );
-
-  rsf_preg #(
-      .WIDTH(TimeHiW)
-  ) u_tb_load_hi (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (we_tb_load_hi),
-      .d    (write_data[TimeHiW-1:0]),
-      .q    (tb_load_hi_q),
-      .err  (reg_err[26])
-  );
-
-  assign csr_tb_load = {tb_load_hi_q, tb_load_lo_q};
-
-  // An arm written in the cycle of the load it would cancel stays set and
-  // waits for the next pulse.
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_tb_arm (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ((we_tb_ctrl & write_data[RSF_TB_CTRL_ARM]) | (tb_arm_q & ~cal_tb_loaded)),
-      .q    (tb_arm_q),
-      .err  (reg_err[27])
-  );
-
-  assign csr_tb_arm = tb_arm_q;
 
   // Reading TB_NOW_LO keeps the upper timebase bits of the same cycle for a
   // following TB_NOW_HI read.
@@ -831,23 +455,9 @@ module rsf_csr (
       .en   (request & ~pwrite & (paddr == RSF_REG_TB_NOW_LO)),
       .d    (cal_time[RSF_TIME_W-1:DataW]),
       .q    (tb_now_hi_q),
-      .err  (reg_err[28])
+      .err  (reg_err[2])
   );
 
-  // calendar swap arm
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_cal_arm (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    ((we_cal_ctrl & write_data[RSF_CAL_CTRL_ARM]) | (cal_arm_q & ~cal_swapped)),
-      .q    (cal_arm_q),
-      .err  (reg_err[29])
-  );
-
-  assign csr_cal_swap_arm = cal_arm_q;
 
   // interrupts
   rsf_csr_irq u_irq (
@@ -859,7 +469,7 @@ module rsf_csr (
       .spr_plane_up        (spr_plane_up),
       .cal_pulse_offgrid   (cal_pulse_offgrid),
       .cal_pulse_missing   (cal_pulse_missing),
-      .cal_locked          (cal_locked),
+      .cal_tb_loaded       (cal_tb_loaded),
       .cal_swapped         (cal_swapped),
       .crd_peer_restart_evt(crd_peer_restart_evt),
       .sm_fault            (sm_fault),
@@ -869,7 +479,7 @@ module rsf_csr (
       .int_status          (int_status_q),
       .int_enable          (int_enable_q),
       .irq                 (irq),
-      .err                 (reg_err[30])
+      .err                 (reg_err[4])
   );
 
   // statistics counters
@@ -884,11 +494,11 @@ module rsf_csr (
 
   genvar index;
   generate
-    for (index = 0; index < RSF_NUM_DROPS; index = index + 1) begin : g_drop_clear
-      assign drop_clear[index] = write_access & in_drop & (drop_index == index);
+    for (index = 0; index < RSF_NUM_DROPS; index = index + 1) begin : g_drop_load
+      assign drop_load[index] = write_access & in_drop & (drop_index == index);
     end
-    for (index = 0; index < NumTraffic; index = index + 1) begin : g_traffic_clear
-      assign traffic_clear[index] = write_access & in_traffic & (traffic_index == index);
+    for (index = 0; index < NumTraffic; index = index + 1) begin : g_traffic_load
+      assign traffic_load[index] = write_access & in_traffic & (traffic_index == index);
     end
   endgenerate
 
@@ -896,22 +506,24 @@ module rsf_csr (
       .NUM  (RSF_NUM_DROPS),
       .CNT_W(DataW)
   ) u_drop_cnt (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .event_in(drop_evt),
-      .clear   (drop_clear),
-      .count   (drop_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .event_in  (drop_evt),
+      .load      (drop_load),
+      .load_value(write_data),
+      .count     (drop_count)
   );
 
   rsf_csr_cnt #(
       .NUM  (NumTraffic),
       .CNT_W(DataW)
   ) u_traffic_cnt (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .event_in(traffic_event),
-      .clear   (traffic_clear),
-      .count   (traffic_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .event_in  (traffic_event),
+      .load      (traffic_load),
+      .load_value(write_data),
+      .count     (traffic_count)
   );
 
   // checker flags

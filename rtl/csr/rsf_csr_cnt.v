@@ -1,4 +1,4 @@
-// Bank of wrapping statistics counters, cleared by software
+// Bank of wrapping statistics counters, loaded by software
 module rsf_csr_cnt #(
     parameter integer NUM   = 32,
     parameter integer CNT_W = 32
@@ -6,11 +6,12 @@ module rsf_csr_cnt #(
     input  wire                 clk,
     input  wire                 rst_n,
     input  wire [      NUM-1:0] event_in,
-    input  wire [      NUM-1:0] clear,
+    input  wire [      NUM-1:0] load,
+    input  wire [    CNT_W-1:0] load_value,
     output wire [NUM*CNT_W-1:0] count
 );
 
-  // A clear and an event in the same cycle leave a count of one.
+  // A load and an event in the same cycle leave the written value plus one.
   genvar index;
   generate
     for (index = 0; index < NUM; index = index + 1) begin : g_counter
@@ -19,8 +20,8 @@ module rsf_csr_cnt #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {CNT_W{1'b0}};
-        end else if (clear[index]) begin
-          count_q <= {{(CNT_W - 1) {1'b0}}, event_in[index]};
+        end else if (load[index]) begin
+          count_q <= load_value + {{(CNT_W - 1) {1'b0}}, event_in[index]};
         end else if (event_in[index]) begin
           count_q <= count_q + 1'b1;
         end

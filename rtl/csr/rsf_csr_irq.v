@@ -8,7 +8,7 @@ module rsf_csr_irq (
     spr_plane_up,
     cal_pulse_offgrid,
     cal_pulse_missing,
-    cal_locked,
+    cal_tb_loaded,
     cal_swapped,
     crd_peer_restart_evt,
     sm_fault,
@@ -28,7 +28,7 @@ module rsf_csr_irq (
   `include "rsf_drop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer PrevW = RSF_NUM_PLANES + 2;
+  localparam integer PrevW = RSF_NUM_PLANES + 1;
 
   input wire clk;
   input wire rst_n;
@@ -38,7 +38,7 @@ module rsf_csr_irq (
   input wire [RSF_NUM_PLANES-1:0] spr_plane_up;
   input wire cal_pulse_offgrid;
   input wire cal_pulse_missing;
-  input wire cal_locked;
+  input wire cal_tb_loaded;
   input wire cal_swapped;
   input wire crd_peer_restart_evt;
   input wire sm_fault;
@@ -52,7 +52,6 @@ module rsf_csr_irq (
 
   wire [         PrevW-1:0] prev_q;
   wire [RSF_NUM_PLANES-1:0] plane_up_prev;
-  wire                      locked_prev;
   wire                      fault_prev;
   wire [     RSF_INT_W-1:0] int_event;
   wire [     RSF_INT_W-1:0] status_q;
@@ -71,13 +70,12 @@ module rsf_csr_irq (
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({spr_plane_up, cal_locked, sm_fault}),
+      .d    ({spr_plane_up, sm_fault}),
       .q    (prev_q),
       .err  (prev_err)
   );
 
-  assign plane_up_prev = prev_q[PrevW-1:2];
-  assign locked_prev = prev_q[1];
+  assign plane_up_prev = prev_q[PrevW-1:1];
   assign fault_prev = prev_q[0];
 
   // events
@@ -88,7 +86,7 @@ module rsf_csr_irq (
   assign int_event[RSF_INT_PLANE_UP] = |(~plane_up_prev & spr_plane_up);
   assign int_event[RSF_INT_PULSE_OFFGRID] = cal_pulse_offgrid;
   assign int_event[RSF_INT_PULSE_MISSING] = cal_pulse_missing;
-  assign int_event[RSF_INT_LOCKED] = cal_locked & ~locked_prev;
+  assign int_event[RSF_INT_LOCKED] = cal_tb_loaded;
   assign int_event[RSF_INT_CAL_SWAPPED] = cal_swapped;
   assign int_event[RSF_INT_PEER_RESTART] = crd_peer_restart_evt;
   assign int_event[RSF_INT_FAULT] = sm_fault & ~fault_prev;
