@@ -29,6 +29,7 @@ rtl/crd/rsf_crd_src.v
 rtl/crd/rsf_crd_table.v
 
 // cal
+rtl/cal/rsf_cal_table.v
 rtl/cal/rsf_cal.v
 
 // rob
@@ -56,6 +57,7 @@ rtl/sm/rsf_sm.v
 // csr
 rtl/csr/rsf_csr_cnt.v
 rtl/csr/rsf_csr_irq.v
+rtl/csr/rsf_csr_cfg.v
 rtl/csr/rsf_csr.v
 
 // top

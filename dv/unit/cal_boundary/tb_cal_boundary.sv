@@ -27,6 +27,9 @@ module tb_cal_boundary;
   logic   [31:0] entry_history      [LOOK_AHEAD];
   int            history_valid = 0;
   bit            prev_bank;
+  bit            sweep_checking = 0;
+  int            sweep_realigns = 0;
+  bit            prev_realign = 0;
 
   // the pulse pin, high for 4 cycles once per superframe
   always @(negedge clk) begin
@@ -93,6 +96,19 @@ module tb_cal_boundary;
     end
     prev_bank = cal_bank;
     prev_time = cal_time;
+  end
+
+  // Both banks hold zeros once the sweep has passed, and nothing is written
+  // before the lock. Until then every entry must read empty and no checker
+  // may fire, also after a pulse that restarts the counters during the sweep.
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && sweep_checking) begin
+      if (cal_chk !== 7'b0) fail($sformatf("checker flags %b in or after the sweep", cal_chk));
+      if (cal_entry !== 32'h0) fail($sformatf("entries %h in or after the sweep", cal_entry));
+      if (prev_realign && !cal_realign) sweep_realigns++;
+    end
+    prev_realign = cal_realign;
   end
 
   // wait for the cycle a given number of cycles from a boundary, negative before it
@@ -218,14 +234,26 @@ module tb_cal_boundary;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
+    // two pulses that restart the counters while the sweep runs
+    sweep_checking = 1;
+    next_pulse = cycle + 50;
+    while (cycle < 3000) @(negedge clk);
+    next_pulse = cycle + 1;
+    while (cycle < 3100) @(negedge clk);
+    next_pulse = -1;
+
     // lock on the first pulse, after the sweep has cleared both banks
-    repeat (9000) @(negedge clk);
+    while (cycle < 9000) @(negedge clk);
     csr_tb_arm = 1'b1;
     next_pulse = cycle + 100;
     while (!cal_tb_loaded) @(negedge clk);
     csr_tb_arm = 1'b0;
     #2;
     if (!cal_locked) fail("not locked after the load");
+    sweep_checking = 0;
+    if (sweep_realigns != 3)
+      fail($sformatf("%0d pulses moved the counters, expected 2 in the sweep and 1 at the load",
+                     sweep_realigns));
     prev_bank = cal_bank;
     grid_origin = csr_tb_load;
     checking = 1;

@@ -1,5 +1,6 @@
 +incdir+dv/tb/unit
 -f rtl/lib.f
+rtl/cal/rsf_cal_table.v
 rtl/cal/rsf_cal.v
 dv/sva/rsf_cal_sva.sv
 dv/unit/cal_grid/tb_cal_grid.sv
