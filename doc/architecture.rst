@@ -889,6 +889,55 @@ the pin rises rather than 3 or 4. A second edge while one waits to act is
 ignored, which only matters for a pin that toggles faster than the 3-cycle
 minimum high time allows.
 
+What a pulse does depends on the lock and on the arm, as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pulse, seen when it acts
+     - Effect
+   * - Armed with ``TB_CTRL.ARM``
+     - The timebase takes ``TB_LOAD``, the lock is set, and the counters
+       restart unless they are already at the end of a superframe
+   * - Not locked, not armed
+     - The counters restart, the timebase runs on
+   * - Locked, within one cycle of the boundary
+     - Nothing moves
+   * - Locked, further off
+     - The counters restart and the timebase steps to the nearest nominal
+       boundary value, ``PULSE_OFFGRID`` is raised
+   * - No pulse in a superframe
+     - ``PULSE_MISSING`` is raised and the counters run on
+
+The calendar entry of each plane's next slot is read one slot ahead, plane
+p in phase 4p - 1, so plane 0 reads two slots ahead. A realignment clears
+every entry register and reads plane 0's slot 1 in the realigning cycle, so
+slot 0 after it carries no scheduled cell on any plane. The swap of banks,
+the sweep that clears both banks after reset and the APB access to the
+shadow bank are described in the interface specification.
+
+The banks, the sweep, the look-ahead reads and the APB port sit in
+``rsf_cal_table``, and ``rsf_cal`` keeps the pulse logic, the counters and
+the timebase. No look-ahead read is issued before the sweep ends, and an
+entry register only takes the RAM output in the cycle after a read was
+issued. A pulse during the sweep therefore empties the entries and leaves
+them empty, rather than loading whatever the RAM output held and reporting
+it as a parity error.
+
+Register block
+--------------
+
+rsf_csr decodes the APB address in the setup phase and registers the read
+data, so every access outside the calendar completes without wait states.
+``rsf_csr_cfg`` holds the configuration registers, the shadow and active
+mode copies and the two arms, ``rsf_csr_irq`` the interrupt status and
+enable, and ``rsf_csr_cnt`` the counters. A counter write loads the written
+value, and an event in the same cycle is added to it, so software can both
+clear and preset a counter. ``INT_STATUS.LOCKED`` is set by every timebase
+load that is taken (``cal_tb_loaded``), not only by the first one that
+raises ``STATUS.LOCKED``, so software sees each armed load complete.
+
 Reassembly
 ----------
 
@@ -975,28 +1024,6 @@ link RAM, so the figures are the worst case for the check.
 .. list-table::
    :header-rows: 1
    :widths: 30 70
-
-   * - Pulse, seen when it acts
-     - Effect
-   * - Armed with ``TB_CTRL.ARM``
-     - The timebase takes ``TB_LOAD``, the lock is set, and the counters
-       restart unless they are already at the end of a superframe
-   * - Not locked, not armed
-     - The counters restart, the timebase runs on
-   * - Locked, within one cycle of the boundary
-     - Nothing moves
-   * - Locked, further off
-     - The counters restart and the timebase steps to the nearest nominal
-       boundary value, ``PULSE_OFFGRID`` is raised
-   * - No pulse in a superframe
-     - ``PULSE_MISSING`` is raised and the counters run on
-
-The calendar entry of each plane's next slot is read one slot ahead, plane
-p in phase 4p - 1, so plane 0 reads two slots ahead. A realignment clears
-every entry register and reads plane 0's slot 1 in the realigning cycle, so
-slot 0 after it carries no scheduled cell on any plane. The swap of banks,
-the sweep that clears both banks after reset and the APB access to the
-shadow bank are described in the interface specification.
 
    * - Cost
      - Figure
