@@ -923,7 +923,9 @@ the timebase. No look-ahead read is issued before the sweep ends, and an
 entry register only takes the RAM output in the cycle after a read was
 issued. A pulse during the sweep therefore empties the entries and leaves
 them empty, rather than loading whatever the RAM output held and reporting
-it as a parity error.
+it as a parity error. The parity flag of an entry goes to ``cal_chk`` through
+a flop, one cycle after the read data, because the read data of the SRAM
+macro arrives late in the cycle.
 
 Register block
 --------------

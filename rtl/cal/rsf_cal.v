@@ -136,7 +136,7 @@ module rsf_cal (
   wire                   bank_q;
   wire                   swapped_q;
   wire                   ack_q;
-  wire                   entry_bad;
+  wire                   entry_error;
 
   // superframe pulse
   // Fixed latency of 2 cycles to the edge detect, and the boundary is the
@@ -362,7 +362,7 @@ module rsf_cal (
       .entry           (cal_entry),
       .rd_ready        (ack_q),
       .rd_data         (cal_rd_data),
-      .entry_bad       (entry_bad),
+      .entry_error     (entry_error),
       .err             (reg_err[12])
   );
 
@@ -384,6 +384,6 @@ module rsf_cal (
   // the ECC1 class, which never raises fault, because an unwritten calendar
   // word can read back with any parity.
   assign cal_chk = ({{(RSF_CHK_W - 1) {1'b0}}, |reg_err} << RSF_CHK_PARITY) |
-                   ({{(RSF_CHK_W - 1) {1'b0}}, entry_bad} << RSF_CHK_ECC1);
+                   ({{(RSF_CHK_W - 1) {1'b0}}, entry_error} << RSF_CHK_ECC1);
 
 endmodule

@@ -22,7 +22,7 @@ module rsf_cal_table (
     entry,
     rd_ready,
     rd_data,
-    entry_bad,
+    entry_error,
     err
 );
 
@@ -43,7 +43,7 @@ module rsf_cal_table (
   localparam integer ClearIndexW = RSF_CAL_AW - 1 - ClearBlockW;
   localparam integer NumClearBlocks = 1 << ClearIndexW;
   localparam [NumClearBlocks-1:0] OneBlock = 1;
-  localparam integer NumErr = 12;
+  localparam integer NumErr = 13;
 
   input wire clk;
   input wire rst_n;
@@ -65,7 +65,7 @@ module rsf_cal_table (
   output wire [EntryBusW-1:0] entry;
   output wire rd_ready;
   output wire [RSF_CAL_ENTRY_W-1:0] rd_data;
-  output wire entry_bad;
+  output wire entry_error;
   output wire err;
 
   wire [         NumErr-1:0] reg_err;
@@ -104,6 +104,8 @@ module rsf_cal_table (
   wire                       apb_issue;
   wire                       ack_q;
   wire                       entry_parity_ok;
+  wire                       entry_bad;
+  wire                       entry_bad_q;
   wire [RSF_CAL_ENTRY_W-1:0] write_entry;
 
   wire                       ram_en;
@@ -349,6 +351,21 @@ module rsf_cal_table (
   assign entry_parity_ok = ~(^ram_rdata);
   assign entry_bad = (|look_valid_q) & ~entry_parity_ok;
 
+  // The parity flag leaves through a flop because the macro's read data
+  // comes late in the cycle. ECC1 never raises fault, so a cycle later is
+  // harmless.
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_entry_bad (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (entry_bad),
+      .q    (entry_bad_q),
+      .err  (reg_err[NumErr-2])
+  );
+
   wire [RSF_NUM_PLANES-1:0] entry_err;
 
   generate
@@ -378,6 +395,7 @@ module rsf_cal_table (
   assign swapped = swapped_q;
   assign rd_ready = ack_q;
   assign rd_data = ram_rdata;
+  assign entry_error = entry_bad_q;
   assign err = |reg_err;
 
 endmodule
