@@ -977,6 +977,8 @@ the pin rises rather than 3 or 4. A second edge while one waits to act is
 ignored, which only matters for a pin that toggles faster than the 3-cycle
 minimum high time allows.
 
+What a pulse does depends on the lock and on the arm, as below.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1002,6 +1004,29 @@ every entry register and reads plane 0's slot 1 in the realigning cycle, so
 slot 0 after it carries no scheduled cell on any plane. The swap of banks,
 the sweep that clears both banks after reset and the APB access to the
 shadow bank are described in the interface specification.
+
+The banks, the sweep, the look-ahead reads and the APB port sit in
+``rsf_cal_table``, and ``rsf_cal`` keeps the pulse logic, the counters and
+the timebase. No look-ahead read is issued before the sweep ends, and an
+entry register only takes the RAM output in the cycle after a read was
+issued. A pulse during the sweep therefore empties the entries and leaves
+them empty, rather than loading whatever the RAM output held and reporting
+it as a parity error. The parity flag of an entry goes to ``cal_chk`` through
+a flop, one cycle after the read data, because the read data of the SRAM
+macro arrives late in the cycle.
+
+Register block
+--------------
+
+rsf_csr decodes the APB address in the setup phase and registers the read
+data, so every access outside the calendar completes without wait states.
+``rsf_csr_cfg`` holds the configuration registers, the shadow and active
+mode copies and the two arms, ``rsf_csr_irq`` the interrupt status and
+enable, and ``rsf_csr_cnt`` the counters. A counter write loads the written
+value, and an event in the same cycle is added to it, so software can both
+clear and preset a counter. ``INT_STATUS.LOCKED`` is set by every timebase
+load that is taken (``cal_tb_loaded``), not only by the first one that
+raises ``STATUS.LOCKED``, so software sees each armed load complete.
 
 Reassembly
 ----------

@@ -1068,51 +1068,51 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_cal.u_tb_loaded",
     "u_cal.u_offgrid",
     "u_cal.u_missing",
-    "u_cal.u_take",
-    "u_cal.u_bank",
-    "u_cal.u_swapped",
-    "u_cal.u_init_done",
-    "u_cal.u_init_addr",
-    "u_cal.u_demand",
-    "u_cal.u_demand_block",
-    "u_cal.u_demand_word",
-    "u_cal.u_block_clear",
-    "u_cal.u_look_valid",
-    "u_cal.u_ack",
-    "u_cal.g_entry[0].u_entry",
-    "u_cal.g_entry[1].u_entry",
-    "u_cal.g_entry[2].u_entry",
-    "u_cal.g_entry[3].u_entry",
+    "u_cal.u_table.u_take",
+    "u_cal.u_table.u_bank",
+    "u_cal.u_table.u_swapped",
+    "u_cal.u_table.u_init_done",
+    "u_cal.u_table.u_init_addr",
+    "u_cal.u_table.u_demand",
+    "u_cal.u_table.u_demand_block",
+    "u_cal.u_table.u_demand_word",
+    "u_cal.u_table.u_block_clear",
+    "u_cal.u_table.u_look_valid",
+    "u_cal.u_table.u_ack",
+    "u_cal.u_table.u_entry_bad",
+    "u_cal.u_table.g_entry[0].u_entry",
+    "u_cal.u_table.g_entry[1].u_entry",
+    "u_cal.u_table.g_entry[2].u_entry",
+    "u_cal.u_table.g_entry[3].u_entry",
     "u_csr.u_apb_state",
     "u_csr.u_cal_request",
-    "u_csr.u_ctrl",
-    "u_csr.u_ep_id",
-    "u_csr.u_commit_pend",
-    "u_csr.u_plane_mask_sh",
-    "u_csr.u_ep_count_sh",
-    "u_csr.u_class_mode_sh",
-    "u_csr.u_delay_sh",
-    "u_csr.u_plane_mask",
-    "u_csr.u_ep_count",
-    "u_csr.u_class_mode",
-    "u_csr.u_delay",
-    "u_csr.u_peer_en",
-    "u_csr.u_ka_period",
-    "u_csr.u_ka_timeout",
-    "u_csr.u_refresh",
-    "u_csr.u_quiet",
-    "u_csr.u_gap_timeout",
-    "u_csr.u_sched_timeout",
-    "u_csr.u_sched_part",
-    "u_csr.u_quantum",
-    "u_csr.u_drain_rate",
-    "u_csr.u_voq_cap",
-    "u_csr.u_tv_period",
-    "u_csr.u_tb_load_lo",
-    "u_csr.u_tb_load_hi",
-    "u_csr.u_tb_arm",
+    "u_csr.u_cfg.u_ctrl",
+    "u_csr.u_cfg.u_ep_id",
+    "u_csr.u_cfg.u_commit_pend",
+    "u_csr.u_cfg.u_plane_mask_sh",
+    "u_csr.u_cfg.u_ep_count_sh",
+    "u_csr.u_cfg.u_class_mode_sh",
+    "u_csr.u_cfg.u_delay_sh",
+    "u_csr.u_cfg.u_plane_mask",
+    "u_csr.u_cfg.u_ep_count",
+    "u_csr.u_cfg.u_class_mode",
+    "u_csr.u_cfg.u_delay",
+    "u_csr.u_cfg.u_peer_en",
+    "u_csr.u_cfg.u_ka_period",
+    "u_csr.u_cfg.u_ka_timeout",
+    "u_csr.u_cfg.u_refresh",
+    "u_csr.u_cfg.u_quiet",
+    "u_csr.u_cfg.u_gap_timeout",
+    "u_csr.u_cfg.u_sched_timeout",
+    "u_csr.u_cfg.u_sched_part",
+    "u_csr.u_cfg.u_quantum",
+    "u_csr.u_cfg.u_drain_rate",
+    "u_csr.u_cfg.u_voq_cap",
+    "u_csr.u_cfg.u_tv_period",
+    "u_csr.u_cfg.u_tb_load_lo",
+    "u_csr.u_cfg.u_tb_load_hi",
+    "u_csr.u_cfg.u_arm",
     "u_csr.u_tb_now_hi",
-    "u_csr.u_cal_arm",
     "u_csr.u_irq.u_prev",
     "u_csr.u_irq.u_status",
     "u_csr.u_irq.u_enable",
@@ -2203,6 +2203,7 @@ int inj_width[INJ_NUM_REGS] = '{
     256,
     4,
     1,
+    1,
     8,
     8,
     8,
@@ -2234,10 +2235,9 @@ int inj_width[INJ_NUM_REGS] = '{
     16,
     32,
     16,
-    1,
+    2,
     16,
-    1,
-    6,
+    5,
     11,
     12,
     1,
@@ -4442,52 +4442,52 @@ task automatic inj_flip(int index, int position);
     1059: `INJ_FLIP(u_dut.u_cal.u_tb_loaded, 1)
     1060: `INJ_FLIP(u_dut.u_cal.u_offgrid, 1)
     1061: `INJ_FLIP(u_dut.u_cal.u_missing, 1)
-    1062: `INJ_FLIP(u_dut.u_cal.u_take, 1)
-    1063: `INJ_FLIP(u_dut.u_cal.u_bank, 1)
-    1064: `INJ_FLIP(u_dut.u_cal.u_swapped, 1)
-    1065: `INJ_FLIP(u_dut.u_cal.u_init_done, 1)
-    1066: `INJ_FLIP(u_dut.u_cal.u_init_addr, 13)
-    1067: `INJ_FLIP(u_dut.u_cal.u_demand, 1)
-    1068: `INJ_FLIP(u_dut.u_cal.u_demand_block, 8)
-    1069: `INJ_FLIP(u_dut.u_cal.u_demand_word, 4)
-    1070: `INJ_FLIP(u_dut.u_cal.u_block_clear, 256)
-    1071: `INJ_FLIP(u_dut.u_cal.u_look_valid, 4)
-    1072: `INJ_FLIP(u_dut.u_cal.u_ack, 1)
-    1073: `INJ_FLIP(u_dut.u_cal.g_entry[0].u_entry, 8)
-    1074: `INJ_FLIP(u_dut.u_cal.g_entry[1].u_entry, 8)
-    1075: `INJ_FLIP(u_dut.u_cal.g_entry[2].u_entry, 8)
-    1076: `INJ_FLIP(u_dut.u_cal.g_entry[3].u_entry, 8)
-    1077: `INJ_FLIP(u_dut.u_csr.u_apb_state, 3)
-    1078: `INJ_FLIP(u_dut.u_csr.u_cal_request, 21)
-    1079: `INJ_FLIP(u_dut.u_csr.u_ctrl, 2)
-    1080: `INJ_FLIP(u_dut.u_csr.u_ep_id, 4)
-    1081: `INJ_FLIP(u_dut.u_csr.u_commit_pend, 1)
-    1082: `INJ_FLIP(u_dut.u_csr.u_plane_mask_sh, 4)
-    1083: `INJ_FLIP(u_dut.u_csr.u_ep_count_sh, 5)
-    1084: `INJ_FLIP(u_dut.u_csr.u_class_mode_sh, 8)
-    1085: `INJ_FLIP(u_dut.u_csr.u_delay_sh, 13)
-    1086: `INJ_FLIP(u_dut.u_csr.u_plane_mask, 4)
-    1087: `INJ_FLIP(u_dut.u_csr.u_ep_count, 5)
-    1088: `INJ_FLIP(u_dut.u_csr.u_class_mode, 8)
-    1089: `INJ_FLIP(u_dut.u_csr.u_delay, 13)
-    1090: `INJ_FLIP(u_dut.u_csr.u_peer_en, 16)
-    1091: `INJ_FLIP(u_dut.u_csr.u_ka_period, 16)
-    1092: `INJ_FLIP(u_dut.u_csr.u_ka_timeout, 16)
-    1093: `INJ_FLIP(u_dut.u_csr.u_refresh, 16)
-    1094: `INJ_FLIP(u_dut.u_csr.u_quiet, 16)
-    1095: `INJ_FLIP(u_dut.u_csr.u_gap_timeout, 16)
-    1096: `INJ_FLIP(u_dut.u_csr.u_sched_timeout, 16)
-    1097: `INJ_FLIP(u_dut.u_csr.u_sched_part, 9)
-    1098: `INJ_FLIP(u_dut.u_csr.u_quantum, 32)
-    1099: `INJ_FLIP(u_dut.u_csr.u_drain_rate, 16)
-    1100: `INJ_FLIP(u_dut.u_csr.u_voq_cap, 12)
-    1101: `INJ_FLIP(u_dut.u_csr.u_tv_period, 16)
-    1102: `INJ_FLIP(u_dut.u_csr.u_tb_load_lo, 32)
-    1103: `INJ_FLIP(u_dut.u_csr.u_tb_load_hi, 16)
-    1104: `INJ_FLIP(u_dut.u_csr.u_tb_arm, 1)
-    1105: `INJ_FLIP(u_dut.u_csr.u_tb_now_hi, 16)
-    1106: `INJ_FLIP(u_dut.u_csr.u_cal_arm, 1)
-    1107: `INJ_FLIP(u_dut.u_csr.u_irq.u_prev, 6)
+    1062: `INJ_FLIP(u_dut.u_cal.u_table.u_take, 1)
+    1063: `INJ_FLIP(u_dut.u_cal.u_table.u_bank, 1)
+    1064: `INJ_FLIP(u_dut.u_cal.u_table.u_swapped, 1)
+    1065: `INJ_FLIP(u_dut.u_cal.u_table.u_init_done, 1)
+    1066: `INJ_FLIP(u_dut.u_cal.u_table.u_init_addr, 13)
+    1067: `INJ_FLIP(u_dut.u_cal.u_table.u_demand, 1)
+    1068: `INJ_FLIP(u_dut.u_cal.u_table.u_demand_block, 8)
+    1069: `INJ_FLIP(u_dut.u_cal.u_table.u_demand_word, 4)
+    1070: `INJ_FLIP(u_dut.u_cal.u_table.u_block_clear, 256)
+    1071: `INJ_FLIP(u_dut.u_cal.u_table.u_look_valid, 4)
+    1072: `INJ_FLIP(u_dut.u_cal.u_table.u_ack, 1)
+    1073: `INJ_FLIP(u_dut.u_cal.u_table.u_entry_bad, 1)
+    1074: `INJ_FLIP(u_dut.u_cal.u_table.g_entry[0].u_entry, 8)
+    1075: `INJ_FLIP(u_dut.u_cal.u_table.g_entry[1].u_entry, 8)
+    1076: `INJ_FLIP(u_dut.u_cal.u_table.g_entry[2].u_entry, 8)
+    1077: `INJ_FLIP(u_dut.u_cal.u_table.g_entry[3].u_entry, 8)
+    1078: `INJ_FLIP(u_dut.u_csr.u_apb_state, 3)
+    1079: `INJ_FLIP(u_dut.u_csr.u_cal_request, 21)
+    1080: `INJ_FLIP(u_dut.u_csr.u_cfg.u_ctrl, 2)
+    1081: `INJ_FLIP(u_dut.u_csr.u_cfg.u_ep_id, 4)
+    1082: `INJ_FLIP(u_dut.u_csr.u_cfg.u_commit_pend, 1)
+    1083: `INJ_FLIP(u_dut.u_csr.u_cfg.u_plane_mask_sh, 4)
+    1084: `INJ_FLIP(u_dut.u_csr.u_cfg.u_ep_count_sh, 5)
+    1085: `INJ_FLIP(u_dut.u_csr.u_cfg.u_class_mode_sh, 8)
+    1086: `INJ_FLIP(u_dut.u_csr.u_cfg.u_delay_sh, 13)
+    1087: `INJ_FLIP(u_dut.u_csr.u_cfg.u_plane_mask, 4)
+    1088: `INJ_FLIP(u_dut.u_csr.u_cfg.u_ep_count, 5)
+    1089: `INJ_FLIP(u_dut.u_csr.u_cfg.u_class_mode, 8)
+    1090: `INJ_FLIP(u_dut.u_csr.u_cfg.u_delay, 13)
+    1091: `INJ_FLIP(u_dut.u_csr.u_cfg.u_peer_en, 16)
+    1092: `INJ_FLIP(u_dut.u_csr.u_cfg.u_ka_period, 16)
+    1093: `INJ_FLIP(u_dut.u_csr.u_cfg.u_ka_timeout, 16)
+    1094: `INJ_FLIP(u_dut.u_csr.u_cfg.u_refresh, 16)
+    1095: `INJ_FLIP(u_dut.u_csr.u_cfg.u_quiet, 16)
+    1096: `INJ_FLIP(u_dut.u_csr.u_cfg.u_gap_timeout, 16)
+    1097: `INJ_FLIP(u_dut.u_csr.u_cfg.u_sched_timeout, 16)
+    1098: `INJ_FLIP(u_dut.u_csr.u_cfg.u_sched_part, 9)
+    1099: `INJ_FLIP(u_dut.u_csr.u_cfg.u_quantum, 32)
+    1100: `INJ_FLIP(u_dut.u_csr.u_cfg.u_drain_rate, 16)
+    1101: `INJ_FLIP(u_dut.u_csr.u_cfg.u_voq_cap, 12)
+    1102: `INJ_FLIP(u_dut.u_csr.u_cfg.u_tv_period, 16)
+    1103: `INJ_FLIP(u_dut.u_csr.u_cfg.u_tb_load_lo, 32)
+    1104: `INJ_FLIP(u_dut.u_csr.u_cfg.u_tb_load_hi, 16)
+    1105: `INJ_FLIP(u_dut.u_csr.u_cfg.u_arm, 2)
+    1106: `INJ_FLIP(u_dut.u_csr.u_tb_now_hi, 16)
+    1107: `INJ_FLIP(u_dut.u_csr.u_irq.u_prev, 5)
     1108: `INJ_FLIP(u_dut.u_csr.u_irq.u_status, 11)
     1109: `INJ_FLIP(u_dut.u_csr.u_irq.u_enable, 12)
     1110: `INJ_FLIP(u_dut.u_sm.u_latent, 1)
@@ -5570,51 +5570,51 @@ task automatic inj_release(int index);
     1059: `INJ_RELEASE(u_dut.u_cal.u_tb_loaded)
     1060: `INJ_RELEASE(u_dut.u_cal.u_offgrid)
     1061: `INJ_RELEASE(u_dut.u_cal.u_missing)
-    1062: `INJ_RELEASE(u_dut.u_cal.u_take)
-    1063: `INJ_RELEASE(u_dut.u_cal.u_bank)
-    1064: `INJ_RELEASE(u_dut.u_cal.u_swapped)
-    1065: `INJ_RELEASE(u_dut.u_cal.u_init_done)
-    1066: `INJ_RELEASE(u_dut.u_cal.u_init_addr)
-    1067: `INJ_RELEASE(u_dut.u_cal.u_demand)
-    1068: `INJ_RELEASE(u_dut.u_cal.u_demand_block)
-    1069: `INJ_RELEASE(u_dut.u_cal.u_demand_word)
-    1070: `INJ_RELEASE(u_dut.u_cal.u_block_clear)
-    1071: `INJ_RELEASE(u_dut.u_cal.u_look_valid)
-    1072: `INJ_RELEASE(u_dut.u_cal.u_ack)
-    1073: `INJ_RELEASE(u_dut.u_cal.g_entry[0].u_entry)
-    1074: `INJ_RELEASE(u_dut.u_cal.g_entry[1].u_entry)
-    1075: `INJ_RELEASE(u_dut.u_cal.g_entry[2].u_entry)
-    1076: `INJ_RELEASE(u_dut.u_cal.g_entry[3].u_entry)
-    1077: `INJ_RELEASE(u_dut.u_csr.u_apb_state)
-    1078: `INJ_RELEASE(u_dut.u_csr.u_cal_request)
-    1079: `INJ_RELEASE(u_dut.u_csr.u_ctrl)
-    1080: `INJ_RELEASE(u_dut.u_csr.u_ep_id)
-    1081: `INJ_RELEASE(u_dut.u_csr.u_commit_pend)
-    1082: `INJ_RELEASE(u_dut.u_csr.u_plane_mask_sh)
-    1083: `INJ_RELEASE(u_dut.u_csr.u_ep_count_sh)
-    1084: `INJ_RELEASE(u_dut.u_csr.u_class_mode_sh)
-    1085: `INJ_RELEASE(u_dut.u_csr.u_delay_sh)
-    1086: `INJ_RELEASE(u_dut.u_csr.u_plane_mask)
-    1087: `INJ_RELEASE(u_dut.u_csr.u_ep_count)
-    1088: `INJ_RELEASE(u_dut.u_csr.u_class_mode)
-    1089: `INJ_RELEASE(u_dut.u_csr.u_delay)
-    1090: `INJ_RELEASE(u_dut.u_csr.u_peer_en)
-    1091: `INJ_RELEASE(u_dut.u_csr.u_ka_period)
-    1092: `INJ_RELEASE(u_dut.u_csr.u_ka_timeout)
-    1093: `INJ_RELEASE(u_dut.u_csr.u_refresh)
-    1094: `INJ_RELEASE(u_dut.u_csr.u_quiet)
-    1095: `INJ_RELEASE(u_dut.u_csr.u_gap_timeout)
-    1096: `INJ_RELEASE(u_dut.u_csr.u_sched_timeout)
-    1097: `INJ_RELEASE(u_dut.u_csr.u_sched_part)
-    1098: `INJ_RELEASE(u_dut.u_csr.u_quantum)
-    1099: `INJ_RELEASE(u_dut.u_csr.u_drain_rate)
-    1100: `INJ_RELEASE(u_dut.u_csr.u_voq_cap)
-    1101: `INJ_RELEASE(u_dut.u_csr.u_tv_period)
-    1102: `INJ_RELEASE(u_dut.u_csr.u_tb_load_lo)
-    1103: `INJ_RELEASE(u_dut.u_csr.u_tb_load_hi)
-    1104: `INJ_RELEASE(u_dut.u_csr.u_tb_arm)
-    1105: `INJ_RELEASE(u_dut.u_csr.u_tb_now_hi)
-    1106: `INJ_RELEASE(u_dut.u_csr.u_cal_arm)
+    1062: `INJ_RELEASE(u_dut.u_cal.u_table.u_take)
+    1063: `INJ_RELEASE(u_dut.u_cal.u_table.u_bank)
+    1064: `INJ_RELEASE(u_dut.u_cal.u_table.u_swapped)
+    1065: `INJ_RELEASE(u_dut.u_cal.u_table.u_init_done)
+    1066: `INJ_RELEASE(u_dut.u_cal.u_table.u_init_addr)
+    1067: `INJ_RELEASE(u_dut.u_cal.u_table.u_demand)
+    1068: `INJ_RELEASE(u_dut.u_cal.u_table.u_demand_block)
+    1069: `INJ_RELEASE(u_dut.u_cal.u_table.u_demand_word)
+    1070: `INJ_RELEASE(u_dut.u_cal.u_table.u_block_clear)
+    1071: `INJ_RELEASE(u_dut.u_cal.u_table.u_look_valid)
+    1072: `INJ_RELEASE(u_dut.u_cal.u_table.u_ack)
+    1073: `INJ_RELEASE(u_dut.u_cal.u_table.u_entry_bad)
+    1074: `INJ_RELEASE(u_dut.u_cal.u_table.g_entry[0].u_entry)
+    1075: `INJ_RELEASE(u_dut.u_cal.u_table.g_entry[1].u_entry)
+    1076: `INJ_RELEASE(u_dut.u_cal.u_table.g_entry[2].u_entry)
+    1077: `INJ_RELEASE(u_dut.u_cal.u_table.g_entry[3].u_entry)
+    1078: `INJ_RELEASE(u_dut.u_csr.u_apb_state)
+    1079: `INJ_RELEASE(u_dut.u_csr.u_cal_request)
+    1080: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_ctrl)
+    1081: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_ep_id)
+    1082: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_commit_pend)
+    1083: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_plane_mask_sh)
+    1084: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_ep_count_sh)
+    1085: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_class_mode_sh)
+    1086: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_delay_sh)
+    1087: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_plane_mask)
+    1088: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_ep_count)
+    1089: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_class_mode)
+    1090: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_delay)
+    1091: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_peer_en)
+    1092: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_ka_period)
+    1093: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_ka_timeout)
+    1094: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_refresh)
+    1095: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_quiet)
+    1096: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_gap_timeout)
+    1097: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_sched_timeout)
+    1098: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_sched_part)
+    1099: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_quantum)
+    1100: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_drain_rate)
+    1101: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_voq_cap)
+    1102: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_tv_period)
+    1103: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_tb_load_lo)
+    1104: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_tb_load_hi)
+    1105: `INJ_RELEASE(u_dut.u_csr.u_cfg.u_arm)
+    1106: `INJ_RELEASE(u_dut.u_csr.u_tb_now_hi)
     1107: `INJ_RELEASE(u_dut.u_csr.u_irq.u_prev)
     1108: `INJ_RELEASE(u_dut.u_csr.u_irq.u_status)
     1109: `INJ_RELEASE(u_dut.u_csr.u_irq.u_enable)
