@@ -441,12 +441,13 @@ module rsf_spr (
       ka_plane = head_data[RSF_CELL_BITS*p+RSF_KA_PLANE_LO+:RSF_PLANE_W];
       if (!head_frame_ok[p] || !head_hdr_ok[p]) begin
         head_action[ActionW*p+:ActionW] = ActHdrCrc;
+      end else if (((hdr_kind == RSF_KIND_KEEPALIVE) || (hdr_kind == RSF_KIND_CTRL)) &&
+                   !head_crc16_ok[p]) begin
+        head_action[ActionW*p+:ActionW] = ActCtlCrc;
       end else if (hdr_dest != csr_ep_id) begin
         head_action[ActionW*p+:ActionW] = ActMisroute;
       end else if (hdr_kind == RSF_KIND_KEEPALIVE) begin
-        if (!head_crc16_ok[p]) begin
-          head_action[ActionW*p+:ActionW] = ActCtlCrc;
-        end else if ((hdr_src != csr_ep_id) || (ka_plane != p[RSF_PLANE_W-1:0])) begin
+        if ((hdr_src != csr_ep_id) || (ka_plane != p[RSF_PLANE_W-1:0])) begin
           head_action[ActionW*p+:ActionW] = ActMisroute;
         end else begin
           head_action[ActionW*p+:ActionW] = ActKeepalive;
@@ -454,12 +455,8 @@ module rsf_spr (
       end else if (({1'b0, hdr_src} >= csr_ep_count) || !csr_peer_en[hdr_src]) begin
         head_action[ActionW*p+:ActionW] = ActSrcDisabled;
       end else if (hdr_kind == RSF_KIND_CTRL) begin
-        if (!head_crc16_ok[p]) begin
-          head_action[ActionW*p+:ActionW] = ActCtlCrc;
-        end else begin
-          head_action[ActionW*p+:ActionW] = ActCtrl;
-          head_needs_out[p]               = 1'b1;
-        end
+        head_action[ActionW*p+:ActionW] = ActCtrl;
+        head_needs_out[p]               = 1'b1;
       end else begin
         head_action[ActionW*p+:ActionW] = ActData;
         head_needs_out[p]               = 1'b1;
