@@ -282,8 +282,12 @@ module rsf_spr_rx (
 
   // Silence timer. The compares are taken on the next count and registered,
   // which gives the same flags a cycle sooner in the path to the plane state.
+  // A link restart starts the count again because it advertises the buffer
+  // itself. Otherwise a plane that went down on a credit stall would
+  // advertise a second time a few cycles later, once its input also timed out.
   assign readvertise = plane_down && silent_q;
-  assign silence_d = (pl_rx_valid || !csr_enable || readvertise) ? {RSF_TMO_W{1'b0}} :
+  assign silence_d = (pl_rx_valid || !csr_enable || link_restart || readvertise) ?
+                     {RSF_TMO_W{1'b0}} :
                      (silence_q == TimerMax) ? silence_q : silence_q + 1'b1;
 
   rsf_preg #(
