@@ -397,6 +397,8 @@ module rsf_spr (
           .pl_rx_credit  (pl_rx_credit[g]),
           .plane_down    (!plane_up[g]),
           .link_restart  (link_restart[g]),
+          .ka_due        (tx_ka_due[g]),
+          .ka_sent       (load[g] && ld_keepalive),
           .head_pop      (head_grant[g]),
           .head_valid    (head_valid[g]),
           .head_hdr      (head_hdr[RSF_HDR_BITS*g+:RSF_HDR_BITS]),

@@ -17,6 +17,8 @@ module rsf_spr_rx (
     output wire         pl_rx_credit,
     input  wire         plane_down,
     input  wire         link_restart,
+    input  wire         ka_due,
+    input  wire         ka_sent,
     input  wire         head_pop,
     output wire         head_valid,
     output wire [ 63:0] head_hdr,
@@ -79,6 +81,8 @@ module rsf_spr_rx (
   wire [     RSF_TMO_W-1:0] silence_d;
   wire                      readvertise;
   wire                      quiet_q;
+  wire                      quiet_held_q;
+  wire                      quiet_held_d;
   wire                      silent_q;
 
   wire                      flush;
@@ -302,19 +306,24 @@ module rsf_spr_rx (
       .err  (err_vec[7])
   );
 
+  // Once a keepalive is due on a quiet input, the plane stays quiet for the
+  // selector until that keepalive is loaded. A cell that arrives in the
+  // meantime must not send the keepalive back behind control and data.
+  assign quiet_held_d = csr_enable && !ka_sent && (quiet_held_q || (quiet_q && ka_due));
+
   rsf_preg #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_silence_flags (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({silence_d >= csr_ka_period, silence_d >= csr_ka_timeout}),
-      .q    ({quiet_q, silent_q}),
+      .d    ({silence_d >= csr_ka_period, silence_d >= csr_ka_timeout, quiet_held_d}),
+      .q    ({quiet_q, silent_q, quiet_held_q}),
       .err  (err_vec[10])
   );
 
-  assign rx_quiet  = quiet_q;
+  assign rx_quiet  = quiet_q || quiet_held_q;
   assign rx_silent = silent_q;
 
   // Credit return. We advertise the whole buffer after enable, at a link
