@@ -828,7 +828,25 @@ Receiver
    its plane delivered earlier. The output registers take the granted head
    in every cycle in which the stage is free, and only the valid flags say
    whether it counts, which keeps the arbiter off the enables of 576
-   flip-flops.
+   flip-flops. The filter takes its checks in the order of the interface
+   description, so a control cell or keepalive with a bad CRC-16 counts as
+   ``RX_CTL_CRC`` even when its address is wrong too.
+
+   The receiver returns a link credit pulse for every cell that leaves the
+   head. It also counts the cycles since its last beat. A link restart
+   flushes the buffer, advertises both cells (two pulses) and starts the
+   count again, and while the plane stays down each further ``KA_TIMEOUT``
+   of silence advertises them once more. Without the new start, a plane that
+   went down on a credit stall would advertise again a few cycles later,
+   when its input timed out as well.
+
+   After ``KA_PERIOD`` cycles of silence the plane is quiet, and a due
+   keepalive then goes ahead of control and credit cells. Once a keepalive
+   is due on a quiet plane, we hold the quiet flag until that keepalive is
+   loaded. A control cell that arrives just before the free slot would
+   otherwise put the keepalive back behind the other cells, and with
+   scheduled cells in seven slots of eight it could then wait for thousands
+   of cycles.
 
 Plane state
    ``rsf_spr_health`` has three states in the Hamming-distance-3 code: down
