@@ -397,6 +397,8 @@ module rsf_spr (
           .pl_rx_credit  (pl_rx_credit[g]),
           .plane_down    (!plane_up[g]),
           .link_restart  (link_restart[g]),
+          .ka_due        (tx_ka_due[g]),
+          .ka_sent       (load[g] && ld_keepalive),
           .head_pop      (head_grant[g]),
           .head_valid    (head_valid[g]),
           .head_hdr      (head_hdr[RSF_HDR_BITS*g+:RSF_HDR_BITS]),
@@ -441,12 +443,13 @@ module rsf_spr (
       ka_plane = head_data[RSF_CELL_BITS*p+RSF_KA_PLANE_LO+:RSF_PLANE_W];
       if (!head_frame_ok[p] || !head_hdr_ok[p]) begin
         head_action[ActionW*p+:ActionW] = ActHdrCrc;
+      end else if (((hdr_kind == RSF_KIND_KEEPALIVE) || (hdr_kind == RSF_KIND_CTRL)) &&
+                   !head_crc16_ok[p]) begin
+        head_action[ActionW*p+:ActionW] = ActCtlCrc;
       end else if (hdr_dest != csr_ep_id) begin
         head_action[ActionW*p+:ActionW] = ActMisroute;
       end else if (hdr_kind == RSF_KIND_KEEPALIVE) begin
-        if (!head_crc16_ok[p]) begin
-          head_action[ActionW*p+:ActionW] = ActCtlCrc;
-        end else if ((hdr_src != csr_ep_id) || (ka_plane != p[RSF_PLANE_W-1:0])) begin
+        if ((hdr_src != csr_ep_id) || (ka_plane != p[RSF_PLANE_W-1:0])) begin
           head_action[ActionW*p+:ActionW] = ActMisroute;
         end else begin
           head_action[ActionW*p+:ActionW] = ActKeepalive;
@@ -454,12 +457,8 @@ module rsf_spr (
       end else if (({1'b0, hdr_src} >= csr_ep_count) || !csr_peer_en[hdr_src]) begin
         head_action[ActionW*p+:ActionW] = ActSrcDisabled;
       end else if (hdr_kind == RSF_KIND_CTRL) begin
-        if (!head_crc16_ok[p]) begin
-          head_action[ActionW*p+:ActionW] = ActCtlCrc;
-        end else begin
-          head_action[ActionW*p+:ActionW] = ActCtrl;
-          head_needs_out[p]               = 1'b1;
-        end
+        head_action[ActionW*p+:ActionW] = ActCtrl;
+        head_needs_out[p]               = 1'b1;
       end else begin
         head_action[ActionW*p+:ActionW] = ActData;
         head_needs_out[p]               = 1'b1;
