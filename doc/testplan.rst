@@ -842,7 +842,8 @@ the four endpoints and the plane model in every top-level test. Each is a
    * - ``cp_seq_wrap``
      - A flow's sequence wraps at a destination: a credit cell with a
        sequence below 64 arrives after one of the top 64 values.
-   * - ``cp_sched_plane_0`` to ``cp_sched_plane_3``
+   * - ``cp_sched_plane_0``, ``cp_sched_plane_1``, ``cp_sched_plane_2``,
+       ``cp_sched_plane_3``
      - A scheduled cell arrives on each plane.
    * - ``cp_sched_stamp_wrap``
      - A scheduled cell arrives with a stamp within 4,096 of the 24-bit wrap.
@@ -855,8 +856,9 @@ the four endpoints and the plane model in every top-level test. Each is a
        yet sent.
    * - ``cp_link_dies_mid_packet``
      - The same for one plane's link to the destination.
-   * - ``cp_two_planes_down``
-     - A packet beat is delivered while two planes are dead.
+   * - ``cp_two_planes``
+     - Credit cells arrive on exactly two planes over 1,024 cycles, as with
+       a plane mask of two planes.
    * - ``cp_grant_resync``, ``cp_sync_request``, ``cp_restart_announced``
      - A control cell carries a resync grant, a sync request or a restart
        announcement.

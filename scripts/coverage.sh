@@ -16,11 +16,16 @@ EXTRA_VERILATOR_FLAGS="--coverage-line --coverage-user -Wno-UNOPTFLAT" TEST_OUT=
   > "$out.log" 2>&1
 tail -1 "$out.log"
 
+# A test that stops on an error writes no coverage data. That is only
+# accepted for a test listed as a known failure.
 status=0
 data=()
+known=$(sed -e 's/#.*//' "$known_list" | awk 'NF {print $1}')
 while read -r name; do
   if [ -s "$out/$name/coverage.dat" ]; then
     data+=("$out/$name/coverage.dat")
+  elif echo "$known" | grep -qx "$name"; then
+    echo "no coverage data from $name, a known failure"
   else
     echo "no coverage data from $name"
     status=1
@@ -66,7 +71,7 @@ for figure in "lines $lines" "branches $branches"; do
 done
 
 # Cover points: every one the test plan names must be hit at least once
-points=$(sed -nE 's/^.*``(cp_[a-z0-9_]+)``.*$/\1/p' doc/testplan.rst | sort -u)
+points=$(grep -oE '``cp_[a-z0-9_]+``' doc/testplan.rst | tr -d '`' | sort -u)
 [ -n "$points" ] || { echo "the test plan names no cover points"; exit 1; }
 hit=0
 total=0
@@ -86,7 +91,7 @@ done
 echo "cover points: $hit of $total hit"
 
 if [ "$miss" -eq 1 ]; then
-  if sed -e 's/#.*//' "$known_list" | awk '{print $1}' | grep -qx coverage; then
+  if echo "$known" | grep -qx coverage; then
     echo "coverage target missed, listed in $known_list"
   else
     status=1

@@ -298,7 +298,10 @@ class rsf_plane_model;
     if (h.kind == RSF_KIND_CREDIT) data_out[ep][h.src]++;
     if (h.kind == RSF_KIND_CTRL) begin
       ctrl_out[ep][h.src]++;
-      if (item.payload[RSF_CTL_RESTART]) last_restart_out[ep][h.src] = now;
+      if (item.payload[RSF_CTL_RESTART]) begin
+        last_restart_out[ep][h.src] = now;
+        seen_restart = 1;
+      end
     end
     if (log_out && h.kind != RSF_KIND_KEEPALIVE) out_times[ep][h.src].push_back(now);
   endfunction

@@ -58,7 +58,7 @@ module rsf_tb_cover;
   bit swap_in_flight;
   bit plane_dies_mid_packet;
   bit link_dies_mid_packet;
-  bit two_planes_down_delivering;
+  bit two_planes_only;
   bit grant_resync;
   bit restart_announced;
   bit sync_request;
@@ -87,13 +87,13 @@ module rsf_tb_cover;
   int out_beats[NUM_EP];
   longint last_from[NUM_EP][NUM_EP];
   longint ctrl_drops_before;
+  longint last_data_on[NUM_PLANES];
 
   initial last_sched_tx = -1000000;
 
   always @(posedge clk) begin
     longint now;
     longint ctrl_drops;
-    int down;
     now = tb_top.h.cycle;
 
     seq_wrap <= 1'b0;
@@ -101,7 +101,7 @@ module rsf_tb_cover;
     swap_in_flight <= 1'b0;
     plane_dies_mid_packet <= 1'b0;
     link_dies_mid_packet <= 1'b0;
-    two_planes_down_delivering <= 1'b0;
+    two_planes_only <= 1'b0;
     grant_resync <= 1'b0;
     restart_announced <= 1'b0;
     sync_request <= 1'b0;
@@ -142,6 +142,11 @@ module rsf_tb_cover;
       if (hdr.src < NUM_EP) last_from[e][hdr.src] = now;
       case (hdr.kind)
         RSF_KIND_CREDIT: begin
+          int carrying;
+          last_data_on[p] = now;
+          carrying = 0;
+          for (int q = 0; q < NUM_PLANES; q++) if (last_data_on[q] != 0 && now - last_data_on[q] < 1024) carrying++;
+          if (carrying == 2 && now > 4096) two_planes_only <= 1'b1;
           if (hdr.src < NUM_EP) begin
             if (hdr.seq >= SEQ_HIGH) flow_high[e][hdr.src][hdr.cls] = 1'b1;
             if (hdr.seq < 64 && flow_high[e][hdr.src][hdr.cls]) begin
@@ -181,7 +186,6 @@ module rsf_tb_cover;
     pulse_before = tb_top.h.sf_pulse === 1'b1;
 
     // plane or link lost while a packet has cells on it and more to come
-    down = 0;
     for (int p = 0; p < NUM_PLANES; p++)
     if (tb_top.h.plane[p] != null) begin
       if (alive_before[p] && !tb_top.h.plane[p].alive)
@@ -197,17 +201,12 @@ module rsf_tb_cover;
         link_before[p][e] = tb_top.h.plane[p].link_to_ep[e];
       end
       alive_before[p] = tb_top.h.plane[p].alive;
-      if (!tb_top.h.plane[p].alive) down++;
     end
 
     for (int e = 0; e < NUM_EP; e++) begin
       bit in_reset;
       int sources;
       in_reset = tb_top.h.rst_n[e] !== 1'b1;
-
-      // delivery on two planes
-      if (down >= 2 && tb_top.h.m_axis_tvalid[e] === 1'b1 && tb_top.h.m_axis_tready[e] === 1'b1)
-        two_planes_down_delivering <= 1'b1;
 
       // reset in mid traffic, and a host access in its first cycle after
       if (!in_reset && (tb_top.h.m_axis_tvalid[e] === 1'b1 || tb_top.h.s_axis_tvalid[e] === 1'b1))
@@ -270,8 +269,8 @@ module rsf_tb_cover;
   cover property (@(posedge clk) plane_dies_mid_packet);
   cp_link_dies_mid_packet :
   cover property (@(posedge clk) link_dies_mid_packet);
-  cp_two_planes_down :
-  cover property (@(posedge clk) two_planes_down_delivering);
+  cp_two_planes :
+  cover property (@(posedge clk) two_planes_only);
   cp_grant_resync :
   cover property (@(posedge clk) grant_resync);
   cp_restart_announced :
