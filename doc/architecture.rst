@@ -1683,6 +1683,6 @@ scheduler push, the token spend and rob's answer and draining count were
 registered, and -6.9 ns before the received control cell and the parity
 flag were registered. The worst path now starts at the read port of the
 destination lane table, runs through its SECDED correction and ends in the
-parity of the outgoing cell body in ``rsf_crd_msg``. Over 6 ns of it is
-spent on four nets that the repair left on small gates (an ``inv_1`` drives
-0.29 pF), so the figure depends on where the repair places its buffers.
+parity of the outgoing cell body in ``rsf_crd_msg``. The nets of that path
+are barely buffered by the repair, and figures of this kind have moved by
+several nanoseconds between runs with no change to the RTL.
