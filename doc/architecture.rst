@@ -1654,35 +1654,37 @@ in the row of rsf_crd itself.
      - Flip-flops
      - Worst setup slack (slow corner)
    * - rsf_crd (own logic and repair buffers)
-     - 1,679
+     - 1,757
      - 0
-     - 3.8 ns
+     - -4.1 ns (checker flags to ``crd_chk``)
    * - rsf_crd_msg
-     - 12,073
-     - 2,246
-     - -1.8 ns
+     - 11,195
+     - 1,986
+     - -6.9 ns
    * - rsf_crd_dst (5 macros)
-     - 8,925
+     - 8,962
      - 933
      - -1.3 ns
    * - rsf_crd_src (4 macros)
-     - 8,149
+     - 8,009
      - 1,091
-     - 1.6 ns
+     - 2.0 ns
    * - rsf_crd_sched
-     - 6,285
+     - 6,276
      - 1,053
-     - -0.1 ns
+     - -0.5 ns
    * - Whole unit
-     - 37,265
-     - 5,352
-     - -1.8 ns
+     - 36,343
+     - 5,090
+     - -6.9 ns
 
 The slack was -10.8 ns before the forwarding matches moved to s1 and the
 scheduler push, the token spend and rob's answer and draining count were
-registered, and -6.9 ns before the received control cell and the parity
-flag were registered. The worst path now starts at the read port of the
-destination lane table, runs through its SECDED correction and ends in the
-parity of the outgoing cell body in ``rsf_crd_msg``. The nets of that path
-are barely buffered by the repair, and figures of this kind have moved by
-several nanoseconds between runs with no change to the RTL.
+registered. The worst path now runs from ``spr_ctl_rx_src`` through the
+control sequence check of ``rsf_crd_rx`` into the newest sequence of the
+peer. It starts with the 30% input delay of the constraints, and cutting it
+would take a register of the whole 496-bit control cell. The figure of that
+path moved between -3.3 and -6.9 ns over four runs with no change to the
+message block, because it depends on where the repair places its buffers.
+The checker flags leave rsf_crd without a flop, so the checked comparators
+and parity trees of the pipelines end at the output delay of ``crd_chk``.
