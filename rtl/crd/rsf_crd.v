@@ -220,9 +220,6 @@ module rsf_crd (
   wire                            msg_tvec_err;
   wire                            msg_fsm_err;
   wire                            stale_evt;
-  wire                            parity_flag_d;
-  wire                            parity_flag_q;
-  wire                            parity_flag_err;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                            ing_overflow;
   wire                            rx_overflow;
@@ -484,25 +481,9 @@ module rsf_crd (
   // events
   assign crd_drop_evt[0] = stale_evt;
 
-  // Checkers. The parity trees of the pipelines end too late in the cycle to
-  // leave the unit, so their flag is registered here and reaches fault two
-  // cycles after the flip. The register checks itself.
-  assign parity_flag_d = state_err || quiet_err || src_parity_err || dst_parity_err ||
-                         sched_parity_err || msg_parity_err;
-
-  rsf_preg #(
-      .WIDTH(1)
-  ) u_parity_flag (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (parity_flag_d),
-      .q    (parity_flag_q),
-      .err  (parity_flag_err)
-  );
-
-  assign crd_chk[RSF_CHK_PARITY] = parity_flag_q || parity_flag_err;
+  // checkers
+  assign crd_chk[RSF_CHK_PARITY] = state_err || quiet_err || src_parity_err || dst_parity_err ||
+                                   sched_parity_err || msg_parity_err;
   assign crd_chk[RSF_CHK_FSM] = state_bad || msg_fsm_err;
   assign crd_chk[RSF_CHK_TVEC] = src_tvec_err || dst_tvec_err || msg_tvec_err;
   assign crd_chk[RSF_CHK_RELCMP] = 1'b0;

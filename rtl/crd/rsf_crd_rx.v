@@ -1,6 +1,6 @@
-// Receive side of the message block. A control cell is registered as it
-// arrives, passes the per-peer control sequence check in the next cycle, and
-// its lanes wait in a short queue until both pipelines have taken them. The silence and hold-off counts of every peer
+// Receive side of the message block. A control cell passes the per-peer
+// control sequence check and its lanes wait in a short queue until both
+// pipelines have taken them. The silence and hold-off counts of every peer
 // advance on shared ticks, so no peer has a wide timer of its own.
 module rsf_crd_rx (
     clk,
@@ -48,8 +48,6 @@ module rsf_crd_rx (
   localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
   localparam integer ReqW = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
   localparam integer EntryW = RSF_EP_W + RSF_NUM_CLASSES * (GntW + ReqW);
-  localparam integer LanesW = EntryW - RSF_EP_W;
-  localparam integer InW = 2 + RSF_EP_W + RSF_SEQ_W + 2 * RSF_NUM_PLANES;
   localparam [RSF_TMO_W-1:0] RefreshMargin = 64;
   localparam [2:0] LostTicks = 3'd6;
   localparam [3:0] HoldTicks = 4'd9;
@@ -96,15 +94,6 @@ module rsf_crd_rx (
   wire                               hold_tick;
 
   // Receive
-  wire [                    InW-1:0] in_d;
-  wire [                    InW-1:0] in_q;
-  wire [                 LanesW-1:0] lanes_in;
-  wire [                 LanesW-1:0] lanes_q;
-  wire                               rx_valid;
-  wire [               RSF_EP_W-1:0] rx_src;
-  wire [              RSF_SEQ_W-1:0] rx_seq;
-  wire [         RSF_NUM_PLANES-1:0] rx_rx_mask;
-  wire [         RSF_NUM_PLANES-1:0] rx_tx_mask;
   wire                               rx_peer_ok;
   wire                               rx_restart_bit;
   wire [              RSF_SEQ_W-1:0] rx_newest;
@@ -143,7 +132,7 @@ module rsf_crd_rx (
   wire [RSF_EP_W+2*RSF_NUM_PLANES:0] upd_d;
 
   wire                               stale_cmp_err;
-  wire [                        9:0] reg_err;
+  wire [                        7:0] reg_err;
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
@@ -177,51 +166,20 @@ module rsf_crd_rx (
       .err(reg_err[0])
   );
 
-  // Receive register. The sequence check starts from flops because the
-  // input delay of the cell leaves no time for it, and only the fields that
-  // the check and the lane queue use are kept. The fields are zeroed between
-  // cells so no unknown value reaches the parity.
-  assign in_d = spr_ctl_rx_valid ? {
-    1'b1,
-    spr_ctl_rx_src,
-    spr_ctl_rx_seq,
-    spr_ctl_rx_payload[RSF_CTL_RESTART],
-    spr_ctl_rx_payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES],
-    spr_ctl_rx_payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]
-  } : {InW{1'b0}};
-
-  rsf_preg #(
-      .WIDTH(InW)
-  ) u_in (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    (in_d),
-      .q    (in_q),
-      .err  (reg_err[8])
-  );
-
-  assign rx_valid         = in_q[InW-1];
-  assign rx_src           = in_q[InW-2-:RSF_EP_W];
-  assign rx_seq           = in_q[2*RSF_NUM_PLANES+1+:RSF_SEQ_W];
-  assign rx_restart_bit   = in_q[2*RSF_NUM_PLANES];
-  assign rx_rx_mask       = in_q[RSF_NUM_PLANES+:RSF_NUM_PLANES];
-  assign rx_tx_mask       = in_q[0+:RSF_NUM_PLANES];
-
   // control sequence check
-  assign rx_peer_ok       = !clear && peer_enabled[rx_src];
-  assign rx_newest        = newest_q[rx_src*RSF_SEQ_W+:RSF_SEQ_W];
+  assign rx_peer_ok = !clear && peer_enabled[spr_ctl_rx_src];
+  assign rx_restart_bit = spr_ctl_rx_payload[RSF_CTL_RESTART];
+  assign rx_newest = newest_q[spr_ctl_rx_src*RSF_SEQ_W+:RSF_SEQ_W];
   // A peer we counted lost may have restarted more than once while silent,
   // so its announcement always unsyncs it again.
-  assign rx_first_restart = !restarting_q[rx_src] || lost_q[rx_src];
+  assign rx_first_restart = !restarting_q[spr_ctl_rx_src] || lost_q[spr_ctl_rx_src];
 
   rsf_seqcmp_chk u_stale_cmp (
       .clk       (clk),
       .rst_n     (rst_n),
       .lat       (lat),
-      .use_valid (rx_valid),
-      .a         (rx_seq),
+      .use_valid (spr_ctl_rx_valid),
+      .a         (spr_ctl_rx_seq),
       .b         (rx_newest),
       .diff      (unused_stale_diff),
       .a_behind_b(rx_behind),
@@ -233,13 +191,15 @@ module rsf_crd_rx (
 
   // Around a restart both lives can overlap by one plane latency. For at
   // least half the quiet period after either change we drop the other kind.
-  assign rx_held = (hold_q[rx_src*4+:4] != HoldTicks) && (restarting_q[rx_src] != rx_restart_bit);
+  assign rx_held = (hold_q[spr_ctl_rx_src*4+:4] != HoldTicks) &&
+                   (restarting_q[spr_ctl_rx_src] != rx_restart_bit);
 
   // While we are quiet every normal cell is dropped without counting, since
   // it was sent to our previous life.
-  assign rx_accept = rx_valid && rx_peer_ok && !rx_held &&
-                     (rx_restart_bit || (run && (!known_q[rx_src] || (!rx_behind && !rx_equal))));
-  assign stale_d = rx_valid && rx_peer_ok && !rx_accept && (run || rx_restart_bit);
+  assign rx_accept = spr_ctl_rx_valid && rx_peer_ok && !rx_held &&
+                     (rx_restart_bit ||
+                      (run && (!known_q[spr_ctl_rx_src] || (!rx_behind && !rx_equal))));
+  assign stale_d = spr_ctl_rx_valid && rx_peer_ok && !rx_accept && (run || rx_restart_bit);
 
   always @* begin : p_track
     integer k;
@@ -270,20 +230,21 @@ module rsf_crd_rx (
         silent_d[k*3+:3] = 3'd0;
       end
     end
-    if (rx_accept && (rx_restart_bit != restarting_q[rx_src])) begin
-      hold_d[rx_src*4+:4] = 4'd0;
+    if (rx_accept && (rx_restart_bit != restarting_q[spr_ctl_rx_src])) begin
+      hold_d[spr_ctl_rx_src*4+:4] = 4'd0;
     end
     if (rx_accept) begin
-      known_d[rx_src] = 1'b1;
-      restarting_d[rx_src] = rx_restart_bit;
-      newest_d[rx_src*RSF_SEQ_W+:RSF_SEQ_W] = rx_seq;
-      silent_d[rx_src*3+:3] = 3'd0;
-      lost_d[rx_src] = 1'b0;
-      peer_rx_mask_d[rx_src*4+:4] = rx_restart_bit ? 4'hF : rx_rx_mask;
+      known_d[spr_ctl_rx_src] = 1'b1;
+      restarting_d[spr_ctl_rx_src] = rx_restart_bit;
+      newest_d[spr_ctl_rx_src*RSF_SEQ_W+:RSF_SEQ_W] = spr_ctl_rx_seq;
+      silent_d[spr_ctl_rx_src*3+:3] = 3'd0;
+      lost_d[spr_ctl_rx_src] = 1'b0;
+      peer_rx_mask_d[spr_ctl_rx_src*4+:4] = rx_restart_bit ? 4'hF :
+          spr_ctl_rx_payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES];
     end
     if (rx_accept && rx_restart_bit && rx_first_restart) begin
-      unsync_d[rx_src] = 1'b1;
-      forget_d[rx_src] = 1'b1;
+      unsync_d[spr_ctl_rx_src] = 1'b1;
+      forget_d[spr_ctl_rx_src] = 1'b1;
     end
     if (clear) begin
       known_d        = {RSF_NUM_EP{1'b0}};
@@ -354,7 +315,10 @@ module rsf_crd_rx (
   // cells because the idle receive fields are unknown and would load X into
   // the parity.
   assign upd_d = rx_accept ? {
-    1'b1, rx_src, rx_restart_bit ? 4'hF : rx_rx_mask, rx_restart_bit ? 4'hF : rx_tx_mask
+    1'b1,
+    spr_ctl_rx_src,
+    rx_restart_bit ? 4'hF : spr_ctl_rx_payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES],
+    rx_restart_bit ? 4'hF : spr_ctl_rx_payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]
   } : {(1 + RSF_EP_W + 2 * RSF_NUM_PLANES){1'b0}};
 
   rsf_preg #(
@@ -374,18 +338,18 @@ module rsf_crd_rx (
   assign crd_peer_upd_rx_mask = upd_q[RSF_NUM_PLANES+:RSF_NUM_PLANES];
   assign crd_peer_upd_tx_mask = upd_q[0+:RSF_NUM_PLANES];
 
-  // Lanes of every cell, taken with the receive register
+  // lanes of accepted cells wait for both pipelines
   generate
     for (c = 0; c < RSF_NUM_CLASSES; c = c + 1) begin : g_rx_lane
       localparam integer Base = c * RSF_CTL_LANE_W;
 
-      assign lanes_in[c*GntW+:GntW] = {
+      assign entry_in[RSF_EP_W+c*GntW+:GntW] = {
         spr_ctl_rx_payload[Base+RSF_CTL_GNT_VALID],
         spr_ctl_rx_payload[Base+RSF_CTL_GNT_RESYNC],
         spr_ctl_rx_payload[Base+RSF_CTL_GNT_EPOCH_LO+:RSF_EPOCH_W],
         spr_ctl_rx_payload[Base+RSF_CTL_GNT_LIMIT_LO+:RSF_SEQ_W]
       };
-      assign lanes_in[RSF_NUM_CLASSES*GntW+c*ReqW+:ReqW] = {
+      assign entry_in[RSF_EP_W+RSF_NUM_CLASSES*GntW+c*ReqW+:ReqW] = {
         spr_ctl_rx_payload[Base+RSF_CTL_REQ_VALID],
         spr_ctl_rx_payload[Base+RSF_CTL_REQ_SYNC],
         spr_ctl_rx_payload[Base+RSF_CTL_REQ_EPOCH_LO+:RSF_EPOCH_W],
@@ -396,20 +360,7 @@ module rsf_crd_rx (
     end
   endgenerate
 
-  rsf_preg #(
-      .WIDTH(LanesW)
-  ) u_in_lanes (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (lat),
-      .en   (spr_ctl_rx_valid),
-      .d    (lanes_in),
-      .q    (lanes_q),
-      .err  (reg_err[9])
-  );
-
-  // lanes of accepted cells wait for both pipelines
-  assign entry_in = {lanes_q, rx_src};
+  assign entry_in[RSF_EP_W-1:0] = spr_ctl_rx_src;
 
   rsf_fifo #(
       .WIDTH(EntryW),
