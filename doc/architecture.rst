@@ -1234,7 +1234,7 @@ Measured figures are in the README (``top_fault_campaign`` and
      - Every ``rsf_preg``, in every unit and in rsf_sm itself
      - ``PARITY``
      - yes
-     - 1 cycle after the flip, 2 in rsf_crd, which registers its flag
+     - 1 cycle after the flip
    * - FSM code
      - Unit state of rsf_ing and rsf_crd, plane health, control-cell
        transmitter, resequencer flush, reassembly fetch
@@ -1613,11 +1613,9 @@ then, so a visit in the next cycle never spends it again.
 Message block
 ~~~~~~~~~~~~~
 
-The receive side is ``rsf_crd_rx``. A received control cell is registered as
-it arrives and checked in the next cycle against the newest control sequence
-of its peer. The register keeps only what the check and the lanes use (26 bits
-of header, restart bit and masks, and 232 bits of lanes), not the whole
-496-bit body. An accepted cell is reported as a peer mask update and put in a
+The receive side is ``rsf_crd_rx``. A received control cell is checked
+against the newest control sequence of its peer, and an accepted one is
+reported as a peer mask update and put in a
 4-cell lane queue. A cell leaves the queue when both pipelines have taken its
 valid lanes, at one lane per cycle each. Outgoing cells are one pending bit
 per peer, picked round robin once 32 cycles have passed since that peer's
