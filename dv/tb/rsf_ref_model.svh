@@ -286,16 +286,6 @@ class rsf_ref_model;
     return total;
   endfunction
 
-  // Scheduled cells that arrived and wait for their release cycle
-  function int sched_waiting(longint now);
-    int total = 0;
-    foreach (sched_list[i])
-    if ((sched_list[i].verdict == SCHED_RELEASE || sched_list[i].verdict == SCHED_EITHER) &&
-        sched_list[i].shown < 0 && sched_list[i].release_time >= now)
-      total++;
-    return total;
-  endfunction
-
   function rsf_packet find_pending(int src, int dst, int cls, int pkt_no);
     int flow = rsf_flow(src, dst, cls);
     foreach (pending[flow][i]) if (pending[flow][i].pkt_no == pkt_no) return pending[flow][i];

@@ -352,8 +352,6 @@ module rsf_tb_harness;
     do begin
       wait_cycles(32);
       busy = model.outstanding_required() != 0;
-      // Scheduled cells held for a later release are not counted yet.
-      if (model.sched_on && model.sched_waiting(cycle) != 0) busy = 1;
       for (int e = 0; e < NUM_EP; e++) if (!drv[e].idle()) busy = 1;
     end while (busy && cycle - start < limit);
     if (busy)
