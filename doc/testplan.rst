@@ -802,20 +802,17 @@ proof was also run once on a copy of the RTL with a planted fault and failed.
    * - ``rob_free_own``
      - ``rsf_rob_free`` at 128 cells (two map words). A watched address is
        free in the map exactly when the model says so, an offered address is
-       never in use, no free address lies below the offered one, and a
-       return of a free address raises ``double_free`` in the next cycle.
+       never in use, no free address lies below the offered one, the free
+       count equals the free bits of the map, and a return of a free address
+       raises ``double_free`` in the next cycle. Ownership is promised only
+       up to the first double free, which is a fault.
      - smtbmc bitwuzla
-     - full
+     - bounded, depth 20
      - The 512 cells of the block, ``lat``, a ``double_free`` without cause
-       (the simulation checker covers that direction).
+       (the simulation checker covers that direction). Since the map gained
+       its free count, k-induction does not close within the 600 s limit.
 
-The 512-cell map also proves with the same harness, in about 100 s on this
-machine, and is left out of CI for time. Yices is not used, because on
-the 64-bit arbiter it reported a counterexample that bitwuzla, boolector,
-abc pdr and simulation of the same inputs all refute. The ingress free list
-and VOQ link lists of ``rsf_ing`` and the buffer ownership across
-``rsf_rob`` are not proved. Their state sits in RAMs sized by the block's
-constants, and no parameter cuts them to a size a solver can take.
+The 512-cell map was proved in about 100 s before the free count was added.
 
 Coverage
 ========

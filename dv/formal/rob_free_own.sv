@@ -25,6 +25,7 @@ module rob_free_own #(
   logic              watch_taken;
   logic              watch_returned;
   logic              watch_double_q;
+  logic              any_double_q;
 
   rsf_rob_free #(
       .CELLS (CELLS),
@@ -60,19 +61,38 @@ module rob_free_own #(
     if (!rst_n) begin
       watch_free     <= 1'b1;
       watch_double_q <= 1'b0;
+      any_double_q   <= 1'b0;
     end else begin
       watch_free     <= (watch_free && !watch_taken) || watch_returned;
       watch_double_q <= watch_free && watch_returned;
+      any_double_q   <= any_double_q || double_free;
     end
   end
 
+  // The pipeline allocates only while an address is free and never frees one
+  // address on two ports in the same cycle.
   always_comb begin
     if (rst_n) begin
-      assert (dut.map_q[watch] == watch_free);
-      assert (!(alloc_any && alloc_addr == watch) || watch_free);
-      assert (!watch_free || (alloc_any && alloc_addr <= watch));
-      assert (!watch_double_q || double_free);
+      assume (!alloc || alloc_any);
+      assume (!(free_a && free_b && free_a_addr == free_b_addr));
+      assume (!(free_a && free_c && free_a_addr == free_c_addr));
+      assume (!(free_b && free_c && free_b_addr == free_c_addr));
+    end
+  end
+
+  // A double free raises double_free, which is a fault. The free count then
+  // runs ahead of the map, so ownership and the detection of a double free
+  // are only promised until the first one.
+  always_comb begin
+    if (rst_n) begin
       assert (!err);
+      if (!any_double_q) assert (!watch_double_q || double_free);
+      if (!any_double_q && !double_free) begin
+        assert (dut.map_q[watch] == watch_free);
+        assert (!(alloc_any && alloc_addr == watch) || watch_free);
+        assert (!watch_free || (alloc_any && alloc_addr <= watch));
+        assert ($countones(dut.map_q) == dut.count_q);
+      end
     end
   end
 

@@ -97,7 +97,7 @@ on the final RTL described below the known issues.
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%). Both primitives are unchanged since this was run | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the protocol as it stands | `make model` |
-| SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass, all full proofs (abc pdr or k-induction), 66 to 110 s on two cores | `make formal` |
+| SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | run once, on the RTL of the previous release with 16 of the cover points now listed: 98.8% of lines (1,945 of 1,969), 86.8% of branches (missed), 14 of 16 cover points hit. Not run on this RTL | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,093 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of the previous release | `make gls` |
@@ -191,8 +191,8 @@ there without failing it.
   ingress free list and link lists, buffer ownership across rsf_rob, window
   acceptance and `rsf_tsadd_chk` are not proved, because their RAMs are fixed
   by the block's constants with no parameter to shrink them. The free map is
-  proved at 128 cells in CI. The real 512 cells were proved once by hand in
-  97 s.
+  checked at 128 cells and only to depth 20 since it gained a free count,
+  and ownership is promised only up to the first double free (a fault).
 - Coverage (`make coverage`) ran once, on the RTL of the previous release
   with an earlier list of 16 cover points: 98.8% of lines but 86.8% of
   branches, against 90%, and `cp_restart_announced` and a two-plane point
@@ -207,7 +207,11 @@ there without failing it.
   `top_link_loss`. Every row that ran is caught by its test except M030, a
   push of a window onto the grant scheduler's active list that only saves
   one or two cycles, which is waived with its reason in
-  `dv/mutants/waivers.tsv`. @MUT@
+  `dv/mutants/waivers.tsv`. The ing rows M033 and M034 are killed by `ing_basic`. M035
+  (rsf_sm, test vector request tied low) survived `top_latent` and M036
+  (rsf_spr, the control cell's plane mask dropped from the plane choice)
+  survived `top_link_loss`. Each needs a test that catches it, so the rows of
+  rsf_sm and rsf_spr do not run in CI yet.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`. The other runs that the
   duplicates report lists are port lists and instance connections.
@@ -224,8 +228,8 @@ listed `top_plane_kill`. Four of the five are now listed in
 `top_sched_plane_loss`, `top_sched_plane_down`). The fifth,
 `top_sched_overload`, and the drain errors of two of the listed ones came
 from a change to the end-of-test wait of the testbench, which was taken out
-again. The Yosys part of `make synth`, `make audit`, `make formal` and the
-mutant rows of rsf_ing ran on the final RTL. `make campaign`, `make gls`,
+again. The Yosys part of `make synth`, `make audit`, `make formal` and the four
+new mutant rows ran on the final RTL. `make campaign`, `make gls`,
 `make coverage` and the timing part of `make synth` did not.
 
 ## Running
