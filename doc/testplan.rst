@@ -813,6 +813,12 @@ proof was also run once on a copy of the RTL with a planted fault and failed.
        its free count, k-induction does not close within the 600 s limit.
 
 The 512-cell map was proved in about 100 s before the free count was added.
+Yices is not used, because on the 64-bit arbiter it reported a
+counterexample that bitwuzla, boolector, abc pdr and simulation of the same
+inputs all refute. The ingress free list and VOQ link lists of ``rsf_ing``
+and the buffer ownership across ``rsf_rob`` are not proved. Their state sits
+in RAMs sized by the block's constants, and no parameter cuts them to a size
+a solver can take.
 
 Coverage
 ========
