@@ -151,9 +151,10 @@ there without failing it.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
-  are not counted. A fix with its test (`top_sched_all_planes`) exists but
-  was not merged, because the full test list has not run on it and
-  `top_sched_pulse` failed with it at its own seed.
+  are not counted. A fix that takes the next plane's slot right after a pop
+  was tried with a test of one VOQ in the same slot on all four planes, but
+  `top_sched_pulse` failed with it at its own seed and the full test list
+  did not run on it, so it is not in this release.
 - A pulse that steps the timebase back can let a scheduled cell stamped
   before the step leave after the next cell of its stream stamped after it
   (`top_sched_pulse` at `+seed=2`). The specification does not yet say how
