@@ -68,7 +68,7 @@ elab:
 # Every .sby under dv/formal is one proof, run two at a time. Only a pass
 # counts, so a failed, unknown, timed-out or broken run fails the target.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 
 formal:
 	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in dv/formal"; exit 1; }

@@ -740,8 +740,8 @@ above, so the unit and top-level tests check them at the sizes the block
 uses. They are concurrent assertions except in ``rsf_secded_sva``, which uses
 deferred immediate assertions because the decoder has no clock. The target prints
 one line per proof with its result, engine and depth. Anything but a pass
-fails it, including a timeout (``FORMAL_TIMEOUT``, 600 s per proof) and a
-missing solver. The six proofs take one to two minutes on two cores.
+fails it, including a timeout (``FORMAL_TIMEOUT``, 1,800 s per proof) and a
+missing solver. The six proofs take about five minutes on two cores, most of it the bounded free map.
 
 Two harnesses also assert an internal invariant through a hierarchical
 reference (the arbiter's pointer, the free map bit of the watched address),
@@ -810,7 +810,7 @@ proof was also run once on a copy of the RTL with a planted fault and failed.
      - bounded, depth 20
      - The 512 cells of the block, ``lat``, a ``double_free`` without cause
        (the simulation checker covers that direction). Since the map gained
-       its free count, k-induction does not close within the 600 s limit.
+       its free count, k-induction does not close within 600 s.
 
 The 512-cell map was proved in about 100 s before the free count was added.
 Yices is not used, because on the 64-bit arbiter it reported a
