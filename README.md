@@ -98,7 +98,7 @@ on the final RTL described below the known issues.
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%). Both primitives are unchanged since this was run | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the protocol as it stands | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | run once, on the RTL of the previous release with 16 of the cover points now listed: 98.8% of lines (1,945 of 1,969), 86.8% of branches (missed), 14 of 16 cover points hit. Not run on this RTL | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,093 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of the previous release | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 194,988 cells and 36,332 flip-flops. rsf_spr 39,839, rsf_rob 39,608, rsf_ing 36,219, rsf_crd 30,438, rsf_rsm 29,157, rsf_csr 16,070, rsf_cal 3,241, rsf_sm 412. Every unit is within its limit, and the block misses both block limits | `make synth` |
@@ -194,14 +194,14 @@ there without failing it.
   by the block's constants with no parameter to shrink them. The free map is
   checked at 128 cells and only to depth 20 since it gained a free count,
   and ownership is promised only up to the first double free (a fault).
-- Coverage (`make coverage`) ran once, on the RTL of the previous release
-  with an earlier list of 16 cover points: 98.8% of lines but 86.8% of
-  branches, against 90%, and `cp_restart_announced` and a two-plane point
-  were never hit. The two-plane point has been redefined and the restart
-  point now also watches cells leaving the planes, but neither change has
-  run. `coverage` is listed in `dv/known_failures.list`, so CI reports the
-  figures without failing on them. The branch figure counts Verilator's
-  branch points per instance as `lcov` reads them.
+- Coverage misses its target: 86.4% of branches against 90%, and three
+  cover points are never hit (`cp_grant_resync`, `cp_restart_announced`,
+  `cp_sync_request`). These three read control-cell fields in the plane
+  model, and an earlier run on the previous release's RTL did see the sync
+  request and the resync grant, so the cover code itself may be at fault.
+  `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
+  without failing on them. The branch figure counts Verilator's branch
+  points per instance as `lcov` reads them.
 - Deliberate test bugs: 30 rows are in `dv/mutants/mutants.tsv`. Four
   were drawn on this release, two on rsf_ing against its new unit test
   `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
@@ -230,8 +230,9 @@ listed `top_plane_kill`. Four of the five are now listed in
 `top_sched_overload`, and the drain errors of two of the listed ones came
 from a change to the end-of-test wait of the testbench, which was taken out
 again. The Yosys part of `make synth`, `make audit`, `make formal` and the four
-new mutant rows ran on the final RTL. `make campaign`, `make gls`,
-`make coverage` and the timing part of `make synth` did not.
+new mutant rows ran on the final RTL, and `.ci/run` on a clean clone gave the
+coverage figures above. `make campaign`, `make gls` and the timing part of
+`make synth` did not run on it.
 
 ## Running
 
