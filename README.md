@@ -230,8 +230,11 @@ listed `top_plane_kill`. Four of the five are now listed in
 `top_sched_overload`, and the drain errors of two of the listed ones came
 from a change to the end-of-test wait of the testbench, which was taken out
 again. The Yosys part of `make synth`, `make audit`, `make formal` and the four
-new mutant rows ran on the final RTL, and `.ci/run` on a clean clone gave the
-coverage figures above. `make campaign`, `make gls` and the timing part of
+new mutant rows ran on the final RTL. `.ci/run` on a clean clone passed in 36
+minutes on an 8-core machine: lint, elab and formal were clean, `make test`
+gave 95 passed with the listed known failures, coverage gave the figures
+above, and the CI rows of the deliberate test bugs gave 27 killed and 1
+waived. `make campaign`, `make gls` and the timing part of
 `make synth` did not run on it.
 
 ## Running
