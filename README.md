@@ -127,8 +127,8 @@ there without failing it.
   moves by about 3 ns between runs from placement alone. `make pnr` has not
   been run.
 - Recovery on three planes is marginal, after two attempts. `top_plane_kill`
-  reads 9,919 cycles at its seed against 4,096, and 2,815 to 10,303 with
-  `+seed=1` to `4`. Three planes carry about 4.9 Gb/s per endpoint on
+  reads 9,919 cycles at its seed against 4,096. On the previous release's
+  RTL it read 6,207 there, and 2,815 to 10,303 with `+seed=1` to `4`. Three planes carry about 4.9 Gb/s per endpoint on
   average, but over 1,024-cycle windows the slowest endpoint falls below
   4 Gb/s even without a kill (`top_throughput`, 75 of 360 windows).
   Measurements of the plane queues showed that only some of these dips come
