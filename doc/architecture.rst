@@ -1331,8 +1331,8 @@ Not every flop is covered by these checkers. The register audit in
 elaborated RTL, lists every flop outside an ``rsf_preg``, an FSM code or a
 checker with its reason, and fails on any that no rule explains. The data path
 (cell and beat buffers, output registers) carries no parity, so a flip there
-is not detected, and several pipeline registers and flop FIFOs that carry
-control words are still unprotected. The audit lists them as UNEXPLAINED.
+is not detected. The audit lists those flops as unprotected with their
+reasons.
 
 Memories
 --------

@@ -207,11 +207,12 @@ two-cell buffer per plane and pulses ``pl_rx_credit[p]`` once for every cell
 that leaves the buffer, whether it was delivered or dropped.
 
 Two cells carry a plane at full rate because the link's credit round trip is
-short. When rsf_rob takes received cells without delay, the credit pulse for a
-cell leaves at most 8 cycles after its last beat, even when all four planes
-finish a cell in the same cycle. The far end sends the next cell on its
-second credit in the meantime, so a link whose far end starts a cell within
-10 cycles of a credit pulse never idles for lack of credit. The same holds in
+short. With the resequencer idle, the credit pulse for a cell leaves at most
+14 cycles after its last beat, even when all four planes finish a cell in the
+same cycle, because rsf_rob holds each credit cell in its input stage for four
+cycles. The far end sends the next cell on its second credit in the meantime,
+so a link whose far end starts a cell within 4 cycles of a credit pulse never
+idles for lack of credit. The same holds in
 the other direction for the plane's own buffer.
 
 Link restart
@@ -306,7 +307,8 @@ back.
 
 #. CRC-8 bad (``RX_HDR_CRC``).
 #. Control or keepalive cell with a bad CRC-16 (``RX_CTL_CRC``).
-#. Keepalive whose source is not this endpoint, or data or control cell whose
+#. Keepalive whose source or destination is not this endpoint or whose plane
+   index is not the plane it arrived on, or data or control cell whose
    destination is not this endpoint (``RX_MISROUTE``).
 #. Data or control cell whose source is not below the active endpoint count or
    not set in ``PEER_EN`` (``RX_SRC_DISABLED``).
@@ -431,11 +433,21 @@ Each endpoint keeps one 12-bit control sequence counter per peer. It starts at
 0 at reset and increments for every control cell sent to that peer,
 announcements included. The receiver keeps the newest control sequence it has
 accepted from each peer. A control cell that is not ahead of it is dropped
-whole and counted (``CTL_STALE``). The first control cell after reset, and
-every restart announcement, is accepted and sets the tracked value.
+whole and counted (``CTL_STALE``). The first control cell after reset and a
+restart announcement are accepted and set the tracked value.
+
+The last announcements of a restart can arrive after the first normal control
+cell of the new life, and normal cells of the old life can arrive after the
+first announcement. The receiver therefore holds off the other kind after a
+change. When it accepts an announcement from a peer whose last accepted cell
+was a normal one, or the reverse, it drops cells of the kind it left for nine
+ticks of a shared timer that ticks every ``QUIET`` / 16 cycles (between 8/16
+and 9/16 of ``QUIET``). A held announcement, and a held normal cell outside
+the quiet period, is counted as ``CTL_STALE``.
+
 Control cells of one peer that arrive on different planes and finish less than
-72 cycles apart may be judged in either order, because each plane receive
-buffer holds four 18-cycle cells and is drained round robin.
+72 cycles apart may be judged in either order, because the plane receive
+buffers are drained round robin.
 
 Grant scheduler
 ---------------
@@ -528,11 +540,13 @@ Restart announcements
 ---------------------
 
 After reset or enable an endpoint spends ``QUIET`` cycles in its quiet
-period. It sends keepalives, and to each enabled peer a restart announcement
-(a control cell with ``restart`` set and no valid lane) on every active plane
-at the start of the period and every 256 cycles after. During the quiet
-period it sends no data, request or grant, and it drops every received data
-and control cell except announcements.
+period. It sends keepalives and restart announcements (control cells with
+``restart`` set and no valid lane). The announcements go in rounds of 64
+cycles, and each round takes the next plane in turn (0, 1, 2, 3, 0, ...).
+When the round's plane is active, one announcement is queued on it to every
+enabled peer. During the quiet period the endpoint sends no data, request or
+grant, and it drops every received data and control cell except
+announcements.
 
 Announcements need an active plane, and after reset a plane is up only once
 four of its own keepalives have come back, which can take longer than
@@ -541,15 +555,16 @@ least one plane is active. For example, when the first plane comes up 1,100
 cycles after enable, the endpoint leaves its quiet period about 2,124 cycles
 after enable with the default ``QUIET``.
 
-An endpoint that receives an announcement accepts its control sequence as the
-newest from that peer, marks every window from the peer unsynced (dropping
+An endpoint that accepts an announcement (it can be held off, see `Control
+sequence`_) takes its control sequence as the newest from that peer, marks every window from the peer unsynced (dropping
 what they hold), marks every flow toward it unsynced with its epoch advanced,
 resets the peer's receive mask to all planes, and ends the peer's lost state.
 
 ``QUIET`` must be at least twice the worst plane latency plus the time of the
 latest announcement that is relied upon. With the defaults (1,024 cycles,
-200-cycle planes) the announcements at 0, 256 and 512 cycles count. The
-design assumes that at least one of them reaches each peer, and it gives no
+200-cycle planes) the rounds that start in the first 624 cycles count. These
+are ten rounds, which visit every plane at least twice. The design assumes
+that at least one of their announcements reaches each peer, and it gives no
 guarantee if every copy on every plane is lost.
 
 Peer loss
@@ -788,14 +803,20 @@ A packet is checked at ``tlast`` and dropped whole, counted once, when it is
 shorter than 64 bytes, longer than 2,048 bytes, has a ``tkeep`` that is not
 all ones on a beat other than the last or not contiguous from byte 0 on the
 last beat, or has a destination that is not below the active endpoint count,
-not set in ``PEER_EN`` or equal to ``EP_ID``. The checks are applied in the
-drop counter order. A good packet is appended to its VOQ in one step, so a VOQ
-only ever holds complete packets.
+not set in ``PEER_EN`` or equal to ``EP_ID``. The length is the number of
+bytes with ``tkeep`` set, and a last beat with no byte enabled is a ``tkeep``
+error (``ING_TKEEP``). The checks are applied in the drop counter order. A
+good packet is appended to its VOQ in one step, so a VOQ only ever holds
+complete packets.
+
+The cell buffer has 2,048 cells, of which 2,046 can hold queued packets,
+because ingress keeps two free cells back for linking.
 
 For a credit class, ``s_axis_tready`` is held low while the cell buffer cannot
 take the next cell or the VOQ would pass ``VOQ_CAP`` cells. A scheduled packet
-never holds ``tready``: at the cap, or while the endpoint is not locked, it is
-dropped whole at ``tlast``. The class mode is taken with the first beat of a
+never holds ``tready``. At the cap, or when the cell buffer cannot take it, it
+is dropped whole at ``tlast`` and counted as ``ING_SCHED_CAP``, and while the
+endpoint is not locked it is dropped as ``ING_SCHED_UNLOCKED``. The class mode is taken with the first beat of a
 packet and stays with the packet, so a packet never mixes modes. The lock is
 taken with the last beat.
 
@@ -809,6 +830,9 @@ its first cell is sent) always finishes, and the flush takes the packets
 behind it. ``ING_FLUSH`` counts the flushed cells, one per cell, whether the
 packet was queued or dropped at ingress. For example, a lost peer with two
 credit packets of 3 and 5 cells queued and one of 2 cells arriving adds 10.
+
+Packets already queued for a destination whose ``PEER_EN`` bit is cleared
+stay queued, and they are sent once the bit is set again.
 
 Resequencing and egress
 =======================
@@ -942,7 +966,7 @@ Every drop reason has a 32-bit counter at ``0x0100 + 4 * index``.
      - 0x110
      - ``ING_SCHED_CAP``
      - packet
-     - Scheduled VOQ at its cap
+     - Scheduled VOQ at its cap, or no room in the cell buffer
    * - 5
      - 0x114
      - ``ING_SCHED_UNLOCKED``
@@ -1137,7 +1161,9 @@ zero.
      - ``EP_ID``
      - RW
      - 0
-     - 3:0 own endpoint number. Written only while disabled.
+     - 3:0 own endpoint number. Software must write it only while
+       ``CTRL.ENABLE`` is clear. A write while enabled takes effect at once
+       and traffic is then undefined until the endpoint is disabled.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -1245,7 +1271,9 @@ zero.
      - ``VOQ_CAP``
      - RW
      - 256
-     - 11:0 cells per VOQ
+     - 11:0 cells per VOQ. A credit packet longer than the cap holds
+       ``s_axis_tready`` low until the cap is raised, so the cap must be at
+       least 32 cells (the longest packet).
    * - 0x06C
      - ``TV_PERIOD``
      - RW
@@ -1316,12 +1344,15 @@ zero.
      - ``TX_CELLS[p]``
      - RW
      - 0
-     - 31:0 cells sent on plane p
+     - 31:0 data cells (credit and scheduled) sent on plane p. Keepalives
+       and control cells are not counted.
    * - 0x210 + 4p
      - ``RX_CELLS[p]``
      - RW
      - 0
-     - 31:0 cells received on plane p with a good CRC-8
+     - 31:0 data cells received on plane p that pass the receive filter.
+       Keepalives, control cells and data cells dropped by the filter are not
+       counted.
    * - 0x220
      - ``TX_CTRL``
      - RW
@@ -1331,7 +1362,8 @@ zero.
      - ``RX_CTRL``
      - RW
      - 0
-     - 31:0 control cells accepted
+     - 31:0 control cells that pass the receive filter, stale ones and those
+       dropped in the quiet period included
    * - 0x228
      - ``ECC_CORR``
      - RW
@@ -1341,7 +1373,8 @@ zero.
      - ``RESYNC_CNT``
      - RW
      - 0
-     - 31:0 syncs applied as destination
+     - 31:0 syncs applied and resync demands sent (a ``gnt_resync`` answer
+       or a reclaim) as destination
    * - 0x230
      - ``PKTS_IN``
      - RW
@@ -1503,7 +1536,9 @@ Requests that meet
    * - ``TB_CTRL.ARM`` write and a pulse
      - The load is taken at the following pulse
    * - ``CAL_CTRL.ARM`` write and a superframe boundary
-     - The swap happens at the following boundary
+     - The swap happens at the following boundary. The same holds for a
+       write whose access phase is fewer than 20 cycles before the boundary,
+       because the swap is decided at plane 0's look-ahead read of slot 0.
    * - Calendar APB access and the look-ahead read
      - The look-ahead read goes first, the APB access waits
    * - Calendar APB access while a swap is armed
@@ -1512,8 +1547,8 @@ Requests that meet
    * - Pop and append on one VOQ
      - Both apply. A VOQ that was empty is not popped in that cycle.
    * - Two control cells for one peer on different planes
-     - Passed on one per cycle, lower plane first. The control sequence
-       check decides which one counts.
+     - Passed on one per cycle, in round-robin order over the planes. Either
+       may be judged first (`Control sequence`_).
    * - Sync applied to a window and a cell arriving for it
      - The sync goes first and the cell is judged against the new window
    * - Gap timeout and the missing cell arriving

@@ -39,8 +39,8 @@ Software sees the block through `sw/rsf_regs.h`.
 What is built and runs at the top level today:
 
 - Host ingress with packet checks (runt, giant, `tkeep`, destination), each
-  dropping the whole packet with its own counter, a 2,048-cell buffer and a
-  link RAM under SECDED, and 64 VOQs whose state sits in a table served by
+  dropping the whole packet with its own counter, a 2,048-cell buffer (2,046
+  cells for queued packets) and a link RAM under SECDED, and 64 VOQs whose state sits in a table served by
   one pipeline. Credit classes get backpressure. Scheduled packets never hold
   the port and are dropped at `tlast` when their VOQ is full or the endpoint
   is not locked. VOQs of a lost peer or of a destination removed by an
@@ -174,9 +174,6 @@ there without failing it.
   the same stream. While a class is scheduled, a flow that still has a credit
   packet asks for credit for every queued cell, so the destination can grant
   up to the window bound until idle reclaim takes it back.
-- The receive filter also drops a keepalive whose destination or plane index
-  is wrong, as `RX_MISROUTE`. The interface specification only names the
-  source check, so it should state both.
 - The counter write that `csr_map` asks for (a write loads the counter) made
   rsf_csr grow from 10,316 to 16,062 cells.
 - Flip-flops of the data path (ingress skid and assembly buffers, plane
