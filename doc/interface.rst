@@ -639,7 +639,14 @@ plane latency was.
 
 A scheduled cell arriving at the destination gets its release time and is
 checked in the order of this table. The first condition that holds decides,
-and the cell is dropped and counted.
+and the cell is dropped and counted. The arrival cycle is the cycle in which
+rsf_rob takes the cell, 6 cycles after its last beat on ``pl_rx_data`` when no
+cell of another plane is taken ahead of it. A release time up to 6 cycles
+after that beat is therefore ``SCHED_LATE``, and one 7 to 13 cycles after it
+is ``SCHED_CLOSE``. Cells of several planes that finish together are taken
+one at a time, and each cell taken ahead can delay the arrival by up to 4
+cycles, so by up to 12 cycles when all four planes finish a cell in the same
+cycle.
 
 .. list-table::
    :header-rows: 1
