@@ -166,6 +166,7 @@ faultsim:
 	$(FAULTSIM_VENV)/bin/python -c 'import kyupy' 2>/dev/null || { \
 	  $(FAULTSIM_PYTHON) -m venv $(FAULTSIM_VENV) && \
 	  $(FAULTSIM_VENV)/bin/pip install -q kyupy==0.0.6; }
+	rm -f $(BUILD)/faultsim/*.v
 	yosys -q -l $(BUILD)/faultsim/yosys.log -c syn/faultsim.tcl
 	$(FAULTSIM_VENV)/bin/python scripts/faultsim.py
 
@@ -183,8 +184,10 @@ campaign:
 	  -Mdir $(CAMPAIGN_DIR)/obj -o sim > $(CAMPAIGN_DIR)/build.log 2>&1 \
 	  || { tail -30 $(CAMPAIGN_DIR)/build.log; exit 1; }
 	$(CAMPAIGN_DIR)/obj/sim +flips=$(CAMPAIGN_FLIPS) > $(CAMPAIGN_DIR)/run.log 2>&1; \
-	  grep -E '^(MISS|unit|latency|FSM|flips|TARGET)' $(CAMPAIGN_DIR)/run.log; \
-	  grep -q '^TEST PASSED$$' $(CAMPAIGN_DIR)/run.log
+	  status=$$?; \
+	  grep -E '^(MISS|unit|latency|FSM|flips|TARGET)|TEST FAILED|%Error' $(CAMPAIGN_DIR)/run.log; \
+	  [ $$status -eq 0 ] && grep -q '^TEST PASSED$$' $(CAMPAIGN_DIR)/run.log \
+	    && ! grep -qE '%Error|Assertion failed' $(CAMPAIGN_DIR)/run.log
 
 # regenerate the committed injection sites after a change to the RTL hierarchy
 

@@ -653,9 +653,9 @@ Safety
        within 2 cycles. Misses are printed. Every bit of every FSM state
        register is also flipped once. The census of ``rsf_preg`` instances
        must match the injection sites, and ``fault`` must stay low without a
-       flip. The test runs 2,000 flips and ``make campaign`` runs 10,000. The
-       99% figure is reported on the ``TARGET`` line and does not decide the
-       test result.
+       flip. The test runs 2,000 flips and ``make campaign`` runs 10,000.
+       Either fails below 99%, and on any flip that raises ``fault`` later
+       than 2 cycles, FSM sweep included.
      - ``top_fault_campaign``
    * - Under traffic, two bits are flipped in a link RAM word of one
        endpoint and, separately, in a reorder table entry of another.

@@ -2,6 +2,7 @@
 """Stuck-at fault coverage of the checked primitives under their own test vectors."""
 
 import re
+import sys
 
 import numpy as np
 from kyupy import logic, verilog
@@ -38,7 +39,10 @@ def read_vectors(rtl_path):
     for match in ROW.finditer(open(rtl_path).read()):
         row = []
         for text in match.group(1).split(","):
-            width, base, digits = FIELD.match(text.strip()).groups()
+            field = FIELD.match(text.strip())
+            if field is None:
+                raise RuntimeError(f"{rtl_path}: cannot read vector field {text.strip()!r}")
+            width, base, digits = field.groups()
             value = int(digits.replace("_", ""), {"h": 16, "b": 2, "d": 10}[base])
             row.append([(value >> bit) & 1 for bit in range(int(width))])
         rows.append(row)
@@ -94,6 +98,8 @@ def coverage(netlist_path, rtl_path):
     # every stem and fanout branch in the output cone, both polarities
     cone = set(circuit.fanin(outputs))
     sites = [line.index for line in circuit.lines if line.reader in cone]
+    if not sites:
+        raise RuntimeError(f"{netlist_path}: no fault sites in the output cone")
     if not set(sites) <= set(simulator.ops[:, 1]):
         raise RuntimeError(f"{netlist_path}: some fault sites have no simulation op")
     detected = 0
@@ -119,8 +125,12 @@ def main():
         print(f"{'total':<16} {scope:<9} {total_faults:>7} {total_detected:>9} {results[scope]:>11.1f}")
 
     total = results["datapath"]
-    print("TARGET faultsim MET" if total >= TARGET else f"TARGET faultsim MISSED {total:.1f}%")
+    if total < TARGET:
+        print(f"TARGET faultsim MISSED {total:.1f}%")
+        return 1
+    print("TARGET faultsim MET")
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -309,6 +309,8 @@ module tb_top_fault_campaign;
     int spurious;
     int fsm_bits;
     int fsm_detected;
+    int fsm_late;
+    bit target_met;
     int latency_count[DETECT_CYCLES+1];
     int unit_flips[string];
     int unit_misses[string];
@@ -369,6 +371,7 @@ module tb_top_fault_campaign;
     // Every bit of every FSM state register once, outside the campaign figure
     fsm_bits = 0;
     fsm_detected = 0;
+    fsm_late = 0;
     for (int site = 0; site < INJ_NUM_REGS; site++) begin
       if (!inj_fsm[site]) continue;
       for (int position = 0; position <= inj_width[site]; position++) begin
@@ -382,7 +385,10 @@ module tb_top_fault_campaign;
         upset(site, position, latency);
         fsm_bits++;
         if (latency >= 1 && latency <= DETECT_CYCLES) fsm_detected++;
-        else report_miss("fsm", fsm_bits, site, position, latency);
+        else begin
+          if (latency != 0) fsm_late++;
+          report_miss("fsm", fsm_bits, site, position, latency);
+        end
       end
     end
 
@@ -404,13 +410,16 @@ module tb_top_fault_campaign;
     percent  = injected == 0 ? 0.0 : 100.0 * detected / injected;
     $display("flips %0d, detected %0d within %0d cycles, %0.2f%%", injected, detected,
              DETECT_CYCLES, percent);
-    if (injected > 0 && 100 * detected >= TARGET_PERCENT * injected)
-      $display("TARGET fault-campaign MET");
+    target_met = injected > 0 && 100 * detected >= TARGET_PERCENT * injected;
+    if (target_met) $display("TARGET fault-campaign MET");
     else $display("TARGET fault-campaign MISSED %0.2f%%", percent);
 
+    // Verdict on the figure and on every late flip, FSM sweep included
     harness_errors += spurious;
-    if (harness_errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d harness errors", harness_errors);
+    if (harness_errors != 0 || !target_met || late + fsm_late != 0)
+      $fatal(1, "TEST FAILED with %0d harness errors, %0d flips seen later than %0d cycles, target %s",
+             harness_errors, late + fsm_late, DETECT_CYCLES, target_met ? "met" : "missed");
+    $display("TEST PASSED");
     $finish;
   end
 

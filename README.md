@@ -92,10 +92,10 @@ on the final RTL described below the known issues.
 | Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 9,919 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,967 cycles | `make test` |
 | The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,136 cycles | `make test` |
 | The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 4,223 cycles (missed, 2,559 on the previous release), no scheduled cell outside its calendar slots | `make test` |
-| Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99% | 100% (10,000 of 10,000, all within 1 cycle) on the RTL of the previous release. Not run on this RTL | `make campaign` |
-| The same with 2,000 flips (`top_fault_campaign`) | 99% | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
+| Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits | `make campaign` |
+| The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
-| Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%). Both primitives are unchanged since this was run | `make faultsim` |
+| Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the protocol as it stands | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed) | `make coverage` |
@@ -234,8 +234,9 @@ new mutant rows ran on the final RTL. `.ci/run` on a clean clone passed in 36
 minutes on an 8-core machine: lint, elab and formal were clean, `make test`
 gave 95 passed with the listed known failures, coverage gave the figures
 above, and the CI rows of the deliberate test bugs gave 27 killed and 1
-waived. `make campaign`, `make gls` and the timing part of
-`make synth` did not run on it.
+waived. `make gls` and the timing part of `make synth` did not run on it.
+`make campaign` and `make faultsim` ran on the final RTL and met their
+targets.
 
 ## Running
 
