@@ -106,6 +106,14 @@ class rsf_ref_model;
 
   bit ctl_seq_valid[RSF_NUM_EP][RSF_NUM_EP];
 
+  // An endpoint in its quiet period keeps only restart announcements. The model ends the period
+  // when a control cell of the endpoint other than an announcement reaches a peer, which is no
+  // earlier than the endpoint itself, so no grant can come back to it before. After a reset that
+  // cell must follow an announcement at the same peer, because cells sent before the reset are
+  // still in flight for a while.
+  bit quiet[RSF_NUM_EP];
+  bit announced[RSF_NUM_EP][RSF_NUM_EP];
+
   // The design judges control cells of one peer from different planes in either order when they
   // finish less than CTL_ORDER_WINDOW cycles apart, which is the depth of a plane receive buffer.
   localparam int CTL_ORDER_WINDOW = RSF_RX_BUF_CELLS * RSF_CELL_BEATS;
@@ -196,6 +204,8 @@ class rsf_ref_model;
   function new(rsf_tb_config settings);
     cfg = settings;
     foreach (last_pkt[f]) last_pkt[f] = -1;
+    foreach (quiet[e]) quiet[e] = 1;
+    foreach (announced[e, peer]) announced[e][peer] = 1;
   endfunction
 
   function rsf_packet new_packet(int src, int dst, int cls, int len);
@@ -315,16 +325,20 @@ class rsf_ref_model;
     ctl_stale_margin[ep] = 0;
     sched_reset(ep);
     was_reset[ep] = 1;
+    quiet[ep] = 1;
     gap_group[ep] = 0;
     // Stale control, window and reassembly drops around a restart are counted but not predicted
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;
       ctl_recent[ep][peer].delete();
+      announced[ep][peer] = 0;
       free_mask[peer][RSF_DROP_ING_FLUSH] = 1;
       for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) free_mask[peer][r] = 1;
+      // A peer keeps the limit of its own flows toward ep until the announcement reaches it
       for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
         forget_flow(rsf_flow(ep, peer, c));
-        forget_flow(rsf_flow(peer, ep, c));
+        seq_valid[rsf_flow(peer, ep, c)] = 0;
+        req_seen[rsf_flow(peer, ep, c)] = 0;
       end
     end
   endfunction
@@ -357,8 +371,11 @@ class rsf_ref_model;
     bit restart = payload[RSF_CTL_RESTART];
     int peer = h.src;
 
+    if (restart) announced[peer][ep] = 1;
+    else if (announced[peer][ep]) quiet[peer] = 0;
     if (src_refused[ep][peer]) return 0;
     note_ctl_order(ep, peer, h.seq, restart, plane, now);
+    if (quiet[ep] && !restart) return 0;
 
     if (!restart && ctl_seq_valid[ep][peer]) begin
       int ahead = rsf_seq_diff(h.seq, ctl_seq[ep][peer]);
@@ -369,6 +386,9 @@ class rsf_ref_model;
     end
     ctl_seq[ep][peer] = h.seq;
     ctl_seq_valid[ep][peer] = 1;
+
+    // Flows toward a restarted peer are unsynced, and their next grant comes from its new life
+    if (restart) for (int c = 0; c < RSF_NUM_CLASSES; c++) limit_valid[rsf_flow(ep, peer, c)] = 0;
 
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       rsf_ctl_lane_t lane = rsf_decode_lane(payload, c);
