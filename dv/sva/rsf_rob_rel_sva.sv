@@ -36,6 +36,7 @@ module rsf_rob_rel_sva (
   logic   [12:0] delay_prev_q;
   logic          stamp_new;
   logic   [23:0] rel_span;
+  logic   [23:0] release_due;
   logic   [ 1:0] stamp_new_q;
   logic   [23:0] boundary_a_q  [  2];
   logic   [12:0] delay_prev_a_q[  2];
@@ -83,10 +84,12 @@ module rsf_rob_rel_sva (
       (rel_mismatch || rel_stepped) |-> rel_valid && rel_drop)
   else $error("rsf_rob_rel drop reason without a dropped cell");
 
+  // The sum is cut to 24 bits so that it wraps with the stamp
+  assign release_due = 24'(cal_time[23:0] + 24'(ReleaseAhead));
+
   a_exact_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid && !rel_drop && !stepped |->
-      release_time_q[rel_addr] == cal_time[23:0] + ReleaseAhead)
+      rel_valid && !rel_drop && !stepped |-> release_time_q[rel_addr] == release_due)
   else $error("rsf_rob_rel released away from its exact cycle");
 
   // After D went down, no admitted cell of the new superframe is released
