@@ -90,7 +90,7 @@ module rsf_rsm_sva (
 
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready && !sm_kill |=> m_axis_tvalid && $stable(
+      m_axis_tvalid && !m_axis_tready && !sm_kill |=> sm_kill || m_axis_tvalid && $stable(
       {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tdest, m_axis_tuser}
   ))
   else
@@ -99,7 +99,7 @@ module rsf_rsm_sva (
     );  // The first beat of a scheduled cell is on the port in the next cycle, T
   a_sched_first_at_t :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_first && !sm_kill |=> m_axis_tvalid && {m_axis_tid, m_axis_tdest} == $past(
+      sched_first && !sm_kill |=> sm_kill || m_axis_tvalid && {m_axis_tid, m_axis_tdest} == $past(
       sched_stream
   ))
   else $error("rsf_rsm scheduled first beat missed its cycle");

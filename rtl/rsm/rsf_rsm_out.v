@@ -194,7 +194,9 @@ module rsf_rsm_out (
     end
   end
 
-  assign m_axis_tvalid = out_valid_q;
+  // The register only empties at the next edge, so the kill also masks it
+  // in its first cycle, as it does s_axis_tready and pl_tx_valid
+  assign m_axis_tvalid = out_valid_q & ~sm_kill;
   assign m_axis_tdata = out_data_q;
   assign m_axis_tkeep = out_keep_q;
   assign m_axis_tlast = out_last_q;
