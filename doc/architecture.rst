@@ -987,7 +987,9 @@ A pulse edge leaves the synchronizer and edge detector, and rsf_cal acts on
 it exactly ``RealignLead`` (5) cycles later. The edge is judged at once
 against the grid position it will meet then, so we know five cycles ahead
 whether it will move the counters or load or step the timebase, and we warn
-rsf_spr with ``cal_realign`` for exactly those five cycles. A slot decision
+rsf_spr with ``cal_realign`` for those five cycles. An armed load on the grid
+is the exception, because it waits for the last cycle of the superframe, so
+its warning ends with the load and lasts four to six cycles. A slot decision
 is loaded four cycles after it is made, so a decision taken before the
 warning is loaded on the old grid and one taken after it on the new grid.
 Because of the lead, the boundary a pulse makes comes 8 or 9 cycles after
@@ -1003,9 +1005,13 @@ What a pulse does depends on the lock and on the arm, as below.
 
    * - Pulse, seen when it acts
      - Effect
-   * - Armed with ``TB_CTRL.ARM``
-     - The timebase takes ``TB_LOAD``, the lock is set, and the counters
-       restart unless they are already at the end of a superframe
+   * - Armed with ``TB_CTRL.ARM``, locked, within one cycle of the boundary
+     - The counters stay, and the timebase takes ``TB_LOAD`` at the expected
+       boundary
+   * - Armed with ``TB_CTRL.ARM``, otherwise
+     - The timebase takes ``TB_LOAD`` at the boundary the pulse makes, the
+       lock is set, and the counters restart unless they are already at the
+       end of a superframe
    * - Not locked, not armed
      - The counters restart, the timebase runs on
    * - Locked, within one cycle of the boundary

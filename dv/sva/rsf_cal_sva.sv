@@ -72,10 +72,12 @@ module rsf_cal_sva (
   // A pulse acts RealignLead cycles after its edge and is judged against the
   // grid as it stands then. An edge while one is pending is ignored. Pulse
   // capture may vary by one cycle, so a locked endpoint takes a pulse within
-  // one cycle of the boundary as on the grid and realigns beyond that.
+  // one cycle of the boundary as on the grid and realigns beyond that. An
+  // armed load on the grid lands on the grid's own boundary.
   logic                   sync_prev;
   logic [RealignLead-1:0] pending;
   logic                   arm_taken;
+  logic                   sf_last_q;
 
   wire                    pulse_edge = pulse_sync && !sync_prev;
   wire                    pulse_taken = pulse_edge && pending == '0;
@@ -86,8 +88,10 @@ module rsf_cal_sva (
       sync_prev <= 1'b0;
       pending   <= '0;
       arm_taken <= 1'b0;
+      sf_last_q <= 1'b0;
     end else begin
       sync_prev <= pulse_sync;
+      sf_last_q <= sf_last;
       pending   <= {pending[RealignLead-2:0], pulse_taken};
       if (pulse_taken) arm_taken <= csr_tb_arm;
     end
@@ -112,16 +116,35 @@ module rsf_cal_sva (
 
   a_load_on_armed_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pulse_acts && arm_taken |=> cal_tb_loaded && cal_sf_start)
+      pulse_acts && arm_taken && !(cal_locked && near_boundary) |=> cal_tb_loaded && cal_sf_start)
   else $error("rsf_cal armed pulse did not load the timebase");
 
+  a_load_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pulse_acts && arm_taken && cal_locked && near_boundary |->
+      ##[0:2] (cal_tb_loaded && cal_sf_start && sf_last_q))
+  else $error("rsf_cal armed pulse on the grid did not load at the expected boundary");
+
   // rsf_spr stops deciding slots while the warning is up, so it must cover
-  // every jump of the counters or the timebase for RealignLead cycles
+  // every jump of the counters or the timebase for RealignLead cycles. An
+  // armed load on the grid ends it at the load, one cycle either way.
+  logic [3:0] realign_cycles;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) realign_cycles <= '0;
+    else realign_cycles <= cal_realign ? realign_cycles + 4'd1 : 4'd0;
+  end
+
   a_realign_span :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_realign |-> realign_cycles < RealignLead + (arm_taken ? 1 : 0))
+  else $error("rsf_cal realignment warning longer than %0d cycles", RealignLead);
+
+  a_realign_min :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
       cal_realign
-  ) |-> cal_realign [* RealignLead] ##1 !cal_realign)
-  else $error("rsf_cal realignment warning not %0d cycles long", RealignLead);
+  ) |-> realign_cycles >= RealignLead - (arm_taken ? 1 : 0))
+  else $error("rsf_cal realignment warning shorter than %0d cycles", RealignLead);
 
   a_realign_acts :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(cal_realign) |-> cal_sf_start)

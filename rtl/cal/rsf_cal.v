@@ -2,10 +2,11 @@
 // The slot counters run from reset, and the synchronized pulse restarts them
 // and, when software has armed a load value, loads the timebase and sets the
 // lock. Once locked, a pulse within one cycle of the expected boundary counts
-// as on the grid, and one further off realigns counters and timebase by the
-// same step. We judge each pulse five cycles before we act on it and warn
-// rsf_spr in between, so no cell is loaded across the jump. The calendar
-// banks themselves sit in rsf_cal_table.
+// as on the grid, and an armed load then waits for that boundary. A pulse
+// further off realigns counters and timebase by the same step. We judge each
+// pulse five cycles before we act on it and warn rsf_spr in between, so no
+// cell is loaded across the jump. The calendar banks themselves sit in
+// rsf_cal_table.
 module rsf_cal (
     clk,
     rst_n,
@@ -118,6 +119,7 @@ module rsf_cal (
   wire                   sf_last;
   wire                   check_cycle;
   wire                   load;
+  wire                   realign_end;
   wire                   move;
   wire                   step;
   wire [      StepW-1:0] step_q;
@@ -139,8 +141,8 @@ module rsf_cal (
   wire                   entry_error;
 
   // superframe pulse
-  // Fixed latency of 2 cycles to the edge detect, and the boundary is the
-  // cycle after the detected edge.
+  // The pulse acts 5 cycles after the detected edge, and the boundary it
+  // makes comes 8 or 9 cycles after the pin rises.
   rsf_sync2 u_pulse_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -178,7 +180,7 @@ module rsf_cal (
   assign near_ahead = (slot_q == SlotLast) & (phase_q >= LeadPhase - 1'b1) &
                       (phase_q <= LeadPhase + 1'b1);
   assign load_ahead = csr_tb_arm;
-  assign move_ahead = (load_ahead | ~locked_q) ? ~sf_last_ahead : ~near_ahead;
+  assign move_ahead = locked_q ? ~near_ahead : ~sf_last_ahead;
   assign step_ahead = ~csr_tb_arm & locked_q & ~near_ahead;
 
   rsf_preg #(
@@ -201,16 +203,21 @@ module rsf_cal (
       .lat(sm_latent),
       .en(1'b1),
       .d({
-        pulse_take ? {load_ahead, move_ahead, step_ahead} : {load_pend_q, move_pend_q, step_pend_q},
-        (pulse_take & (load_ahead | move_ahead)) | (realign_q & ~pulse_now)
+        pulse_take ? {load_ahead, move_ahead, step_ahead} :
+                     {load_pend_q & ~load, move_pend_q, step_pend_q},
+        (pulse_take & (load_ahead | move_ahead)) | (realign_q & ~realign_end)
       }),
       .q({load_pend_q, move_pend_q, step_pend_q, realign_q}),
       .err(reg_err[11])
   );
 
   // The pulse acts here
+  // An armed load that does not move the counters waits for the last cycle
+  // of the superframe, which is one cycle before or after the pulse when the
+  // pulse is one cycle off. The warning then lasts until the load.
   assign pulse_now = lead_q[RealignLead-1];
-  assign load = pulse_now & load_pend_q;
+  assign load = load_pend_q & (move_pend_q ? pulse_now : sf_last);
+  assign realign_end = move_pend_q ? pulse_now : load;
   assign move = pulse_now & move_pend_q;
   assign step = pulse_now & step_pend_q;
 

@@ -569,8 +569,11 @@ module tb_rob_rel_stamp_wrap;
     run(600);
     report_phase("across the wrap");
     if (released - released_before != wrap_due.size())
-      fail($sformatf("%0d cells released across the wrap, expected %0d", released - released_before,
-                     wrap_due.size()));
+      fail($sformatf(
+           "%0d cells released across the wrap, expected %0d",
+           released - released_before,
+           wrap_due.size()
+           ));
 
     // full rate again after the wrap
     sending = 1;

@@ -24,31 +24,31 @@ module tb_rsm_fail_silent_valid;
   `include "rsm_dut.svh"
 
   // resequencing memory, a bad word stays bad until it is written again
-  bit     [511:0] memory              [   CELLS];
-  bit             bad                 [   CELLS];
-  bit             in_use              [   CELLS];
-  int             owner_win           [   CELLS];
-  bit     [  2:0] owner_epoch         [   CELLS];
-  int             free_addr           [       $];
-  bit             read_valid          [READ_LAT];
-  int             read_addr           [READ_LAT];
+  bit    [511:0] memory              [   CELLS];
+  bit            bad                 [   CELLS];
+  bit            in_use              [   CELLS];
+  int            owner_win           [   CELLS];
+  bit    [  2:0] owner_epoch         [   CELLS];
+  int            free_addr           [       $];
+  bit            read_valid          [READ_LAT];
+  int            read_addr           [READ_LAT];
 
   // traffic and expectations
-  desc_t          desc_queue          [       $];
-  beat_t          expect_beats        [ WINDOWS] [$];
-  bit     [  2:0] window_epoch        [ WINDOWS];
-  int             min_cells = 1;
-  int             max_cells = 32;
-  int             bad_percent = 0;
-  int             ready_percent = 100;
-  int             read_percent = 100;
-  bit             traffic_on = 1;
-  int             packets_sent = 0;
-  int             packets_bad = 0;
-  int             packets_seen = 0;
-  int             uncorr_drops = 0;
-  int             beats_seen = 0;
-  bit             rel_taken = 0;
+  desc_t         desc_queue          [       $];
+  beat_t         expect_beats        [ WINDOWS] [$];
+  bit    [  2:0] window_epoch        [ WINDOWS];
+  int            min_cells = 1;
+  int            max_cells = 32;
+  int            bad_percent = 0;
+  int            ready_percent = 100;
+  int            read_percent = 100;
+  bit            traffic_on = 1;
+  int            packets_sent = 0;
+  int            packets_bad = 0;
+  int            packets_seen = 0;
+  int            uncorr_drops = 0;
+  int            beats_seen = 0;
+  bit            rel_taken = 0;
 
   function automatic beat_t make_beat(bit [511:0] data, int index, bit eop, bit [5:0] size);
     beat_t beat;
@@ -255,7 +255,8 @@ module tb_rsm_fail_silent_valid;
     drive_memory();
     #1;
     if (m_axis_tvalid !== 1'b0)
-      fail($sformatf("m_axis_tvalid high in the first cycle of the kill (tready %b)", m_axis_tready));
+      fail($sformatf("m_axis_tvalid high in the first cycle of the kill (tready %b)", m_axis_tready
+           ));
     shift_reads();
     repeat (200) begin
       @(negedge clk);
