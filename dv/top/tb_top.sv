@@ -46,6 +46,8 @@ module tb_top;
   tb_top_plane_oneway_sched_keepalive u_top_plane_oneway_sched_keepalive ();
   tb_top_plane_rx_filter u_top_plane_rx_filter ();
   tb_top_sched_plane_down u_top_sched_plane_down ();
+  tb_rob_late_double u_rob_late_double ();
+  tb_spr_credit_restart_sweep u_spr_credit_restart_sweep ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -92,6 +94,8 @@ module tb_top;
     known |= (chosen == "top_plane_oneway_sched_keepalive");
     known |= (chosen == "top_plane_rx_filter");
     known |= (chosen == "top_sched_plane_down");
+    known |= (chosen == "rob_late_double");
+    known |= (chosen == "spr_credit_restart_sweep");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -69,6 +69,7 @@ module rsf_csr (
     rsm_pkt_out_evt,
     ecc_corr_evt,
     drop_evt,
+    drop_twice,
     sm_fault,
     sm_fault_status,
     sm_latent
@@ -180,6 +181,7 @@ module rsf_csr (
   input wire rsm_pkt_out_evt;
   input wire ecc_corr_evt;
   input wire [RSF_NUM_DROPS-1:0] drop_evt;
+  input wire [RSF_NUM_DROPS-1:0] drop_twice;
   input wire sm_fault;
   input wire [StatusW-1:0] sm_fault_status;
   input wire sm_latent;
@@ -506,24 +508,26 @@ module rsf_csr (
       .NUM  (RSF_NUM_DROPS),
       .CNT_W(DataW)
   ) u_drop_cnt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .event_in  (drop_evt),
-      .load      (drop_load),
-      .load_value(write_data),
-      .count     (drop_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_in   (drop_evt),
+      .event_twice(drop_twice),
+      .load       (drop_load),
+      .load_value (write_data),
+      .count      (drop_count)
   );
 
   rsf_csr_cnt #(
       .NUM  (NumTraffic),
       .CNT_W(DataW)
   ) u_traffic_cnt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .event_in  (traffic_event),
-      .load      (traffic_load),
-      .load_value(write_data),
-      .count     (traffic_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_in   (traffic_event),
+      .event_twice({NumTraffic{1'b0}}),
+      .load       (traffic_load),
+      .load_value (write_data),
+      .count      (traffic_count)
   );
 
   // checker flags

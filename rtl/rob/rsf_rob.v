@@ -74,6 +74,7 @@ module rsf_rob (
     output wire         rob_sched_uncorr,
     output wire [511:0] rob_sched_data,
     output wire [ 10:0] rob_drop_evt,
+    output wire [ 10:0] rob_drop_twice,
     output wire         rob_ecc_corr_evt,
     output wire [  6:0] rob_chk,
     input  wire         sm_kill,
@@ -218,6 +219,8 @@ module rsf_rob (
   wire                      loss_double_q;
   wire [ RSF_ROB_NDROP-1:0] drop_d;
   wire [ RSF_ROB_NDROP-1:0] drop_q;
+  wire [               1:0] twice_d;
+  wire [               1:0] twice_q;
   wire                      corr_d;
   wire                      corr_q;
   wire                      drain_err;
@@ -565,22 +568,30 @@ module rsf_rob (
   assign drop_d[RSF_DROP_SCHED_UNLOCKED-RSF_DROP_ROB_UNSYNCED] = arr_drop[5];
   assign drop_d[RSF_DROP_SCHED_MISMATCH-RSF_DROP_ROB_UNSYNCED] = rel_drop & rel_mismatch;
 
+  // An arrival and a release queue head can drop a cell for the same reason
+  // in one cycle, and the counter then takes two
+  assign twice_d = {arr_drop[3] & sched_full_drop, arr_drop[0] & rel_drop & rel_stepped};
+
   assign corr_d = (rob_rd_valid & cell_single) | out_single | pipe_single | loss_single;
 
   rsf_preg #(
-      .WIDTH(RSF_ROB_NDROP + 1)
+      .WIDTH(RSF_ROB_NDROP + 3)
   ) u_events (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({drop_d, corr_d}),
-      .q    ({drop_q, corr_q}),
+      .d    ({drop_d, corr_d, twice_d}),
+      .q    ({drop_q, corr_q, twice_q}),
       .err  (event_err)
   );
 
 
   assign rob_drop_evt = drop_q;
+  assign rob_drop_twice = ({{(RSF_ROB_NDROP - 1) {1'b0}}, twice_q[0]} <<
+                           (RSF_DROP_SCHED_LATE - RSF_DROP_ROB_UNSYNCED)) |
+                          ({{(RSF_ROB_NDROP - 1) {1'b0}}, twice_q[1]} <<
+                           (RSF_DROP_SCHED_PART_FULL - RSF_DROP_ROB_UNSYNCED));
   assign rob_ecc_corr_evt = corr_q;
 
   assign rob_chk[RSF_CHK_PARITY] = (|mem_err) | out_err | (|in_err) | flush_err | drain_err | event_err | pipe_err |

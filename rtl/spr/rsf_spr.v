@@ -303,8 +303,9 @@ module rsf_spr (
   assign ld_keepalive = ld_valid && (ld_kind == RSF_KIND_KEEPALIVE);
 
   // An uncorrectable cell is not sent and its slot stays empty, but its
-  // sequence number was used at the pop
-  assign load_any     = csr_enable &&
+  // sequence number was used at the pop. A link restart between the decision
+  // and the load clears the plane's credit, so that cell is not sent either.
+  assign load_any     = csr_enable && tx_credit_avail[ld_plane] && !link_restart[ld_plane] &&
                         (ld_ctrl || ld_keepalive ||
                          (ld_cell && ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane)));
 

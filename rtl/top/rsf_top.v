@@ -218,6 +218,7 @@ module rsf_top (
   wire [                 RSF_CELL_BITS-1:0] rob_rd_data;
   wire                                      rob_rd_uncorr;
   wire [                 RSF_ROB_NDROP-1:0] rob_drop_evt;
+  wire [                 RSF_ROB_NDROP-1:0] rob_drop_twice;
   wire                                      rob_ecc_corr_evt;
   wire [                     RSF_CHK_W-1:0] rob_chk;
 
@@ -240,8 +241,12 @@ module rsf_top (
   wire [       RSF_NUM_UNITS*RSF_CHK_W-1:0] sm_fault_status;
 
   wire [                 RSF_NUM_DROPS-1:0] drop_evt;
+  wire [                 RSF_NUM_DROPS-1:0] drop_twice;
 
   assign drop_evt = {rsm_drop_evt, rob_drop_evt, crd_drop_evt, spr_drop_evt, ing_drop_evt};
+  assign drop_twice = {
+    {RSF_RSM_NDROP{1'b0}}, rob_drop_twice, {(RSF_CRD_NDROP + RSF_SPR_NDROP + RSF_ING_NDROP) {1'b0}}
+  };
 
   rsf_rst_sync u_rst_sync (
       .clk      (clk),
@@ -517,6 +522,7 @@ module rsf_top (
       .rob_sched_uncorr    (rob_sched_uncorr),
       .rob_sched_data      (rob_sched_data),
       .rob_drop_evt        (rob_drop_evt),
+      .rob_drop_twice      (rob_drop_twice),
       .rob_ecc_corr_evt    (rob_ecc_corr_evt),
       .rob_chk             (rob_chk),
       .sm_kill             (sm_kill),
@@ -670,6 +676,7 @@ module rsf_top (
       .rsm_pkt_out_evt     (rsm_pkt_out_evt),
       .ecc_corr_evt        (ing_ecc_corr_evt | rob_ecc_corr_evt),
       .drop_evt            (drop_evt),
+      .drop_twice          (drop_twice),
       .sm_fault            (fault),
       .sm_fault_status     (sm_fault_status),
       .sm_latent           (sm_latent)

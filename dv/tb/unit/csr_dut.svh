@@ -63,6 +63,7 @@ logic        ing_pkt_in_evt;
 logic        rsm_pkt_out_evt;
 logic        ecc_corr_evt;
 logic [31:0] drop_evt;
+logic [31:0] drop_twice;
 logic        sm_fault;
 logic [55:0] sm_fault_status;
 logic        sm_latent;
@@ -138,6 +139,7 @@ rsf_csr dut (
     .rsm_pkt_out_evt     (rsm_pkt_out_evt),
     .ecc_corr_evt        (ecc_corr_evt),
     .drop_evt            (drop_evt),
+    .drop_twice          (drop_twice),
     .sm_fault            (sm_fault),
     .sm_fault_status     (sm_fault_status),
     .sm_latent           (sm_latent)
@@ -202,6 +204,7 @@ task automatic reset_inputs();
   rsm_pkt_out_evt = 1'b0;
   ecc_corr_evt = 1'b0;
   drop_evt = '0;
+  drop_twice = '0;
   sm_fault = 1'b0;
   sm_fault_status = '0;
   sm_latent = 1'b0;

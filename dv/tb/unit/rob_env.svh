@@ -247,7 +247,7 @@ class rob_env;
 
   function void observe();
     if (check_chk && vif.rob_chk !== '0) fail($sformatf("rob_chk = %b with no fault injected", vif.rob_chk));
-    for (int k = 0; k < RSF_ROB_NDROP; k++) if (vif.rob_drop_evt[k]) seen_drop[k]++;
+    for (int k = 0; k < RSF_ROB_NDROP; k++) seen_drop[k] += vif.rob_drop_evt[k] + vif.rob_drop_twice[k];
 
     // frees as the credit unit applies them
     if (vif.rob_free_valid) begin

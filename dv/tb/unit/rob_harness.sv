@@ -76,6 +76,7 @@ module rob_harness (
       .rob_sched_uncorr    (bus.rob_sched_uncorr),
       .rob_sched_data      (bus.rob_sched_data),
       .rob_drop_evt        (bus.rob_drop_evt),
+      .rob_drop_twice      (bus.rob_drop_twice),
       .rob_ecc_corr_evt    (bus.rob_ecc_corr_evt),
       .rob_chk             (bus.rob_chk)
   );

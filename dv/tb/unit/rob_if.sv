@@ -75,6 +75,7 @@ interface rob_if (
   logic         rob_sched_uncorr;
   logic [511:0] rob_sched_data;
   logic [ 10:0] rob_drop_evt;
+  logic [ 10:0] rob_drop_twice;
   logic         rob_ecc_corr_evt;
   logic [  6:0] rob_chk;
 
