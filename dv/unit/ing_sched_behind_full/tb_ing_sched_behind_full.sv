@@ -1,0 +1,108 @@
+// rsf_ing with the cell buffer nearly full and nothing served: a credit packet whose second cell
+// finds no room, then a scheduled packet behind it
+module tb_ing_sched_behind_full;
+
+  localparam int CREDIT_CLASS = 0;
+  localparam int SCHED_CLASS = 3;
+  localparam int HOLD_LIMIT = 16;
+
+  `include "ing_dut.svh"
+
+  int sched_wait = 0;
+  int sched_wait_max = 0;
+
+  // A scheduled beat may wait a few cycles for the assembly buffers, never longer
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && s_axis_tvalid && s_axis_tuser == 2'(SCHED_CLASS) && !s_axis_tready) begin
+      sched_wait++;
+      if (sched_wait > sched_wait_max) sched_wait_max = sched_wait;
+      if (sched_wait == HOLD_LIMIT + 1)
+        fail($sformatf("scheduled beat held for more than %0d cycles", HOLD_LIMIT));
+    end else sched_wait = 0;
+  end
+
+  // Offers one packet. It returns early, with the packet not taken whole, if a beat waits
+  // longer than limit cycles.
+  task automatic send_packet(int dest, int class_index, int bytes, int limit, output bit taken);
+    int beats = (bytes + 15) / 16;
+    int waited;
+    taken = 1;
+    for (int beat = 0; beat < beats; beat++) begin
+      int left = bytes - beat * 16;
+      @(negedge clk);
+      s_axis_tvalid = 1;
+      s_axis_tdest  = 4'(dest);
+      s_axis_tuser  = 2'(class_index);
+      s_axis_tlast  = beat == beats - 1;
+      s_axis_tkeep  = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
+      s_axis_tdata  = {4{$urandom}};
+      #1;
+      waited = 0;
+      while (!s_axis_tready) begin
+        if (waited == limit) begin
+          taken = 0;
+          return;
+        end
+        @(negedge clk);
+        #1;
+        waited++;
+      end
+    end
+    @(negedge clk);
+    s_axis_tvalid = 0;
+  endtask
+
+  task automatic settle();
+    repeat (20) @(negedge clk);
+  endtask
+
+  initial begin
+    bit taken;
+    int free_before;
+    reset_inputs();
+    csr_voq_cap = 12'd4095;
+    csr_class_mode = 8'(2) << (2 * SCHED_CLASS);
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+    repeat (2100) @(negedge clk);
+
+    // fill the buffer with credit packets until three cells are free, with no go and no pop
+    while (dut.free_cells > 40) begin
+      send_packet(1, CREDIT_CLASS, 2048, 1000, taken);
+      if (!taken) fail("credit packet held with room in the buffer");
+      settle();
+    end
+    while (dut.free_cells > 3) begin
+      send_packet(2, CREDIT_CLASS, 64, 1000, taken);
+      if (!taken) fail("credit packet held with room in the buffer");
+      settle();
+    end
+    free_before = dut.free_cells;
+    $display("buffer filled, %0d cells free at cycle %0d", free_before, cycle);
+
+    // The first cell is stored and the second, of 32 bytes, has no room. Its beats must stay
+    // at the port, so the scheduled packet is not stuck behind them.
+    send_packet(3, CREDIT_CLASS, 96, 200, taken);
+    $display("96-byte credit packet %0s at cycle %0d, %0d cells free",
+             taken ? "taken whole" : "held at the port", cycle, dut.free_cells);
+    if (taken) begin
+      send_packet(1, SCHED_CLASS, 64, 5000, taken);
+      if (!taken) fail("scheduled packet behind the held credit cell never taken");
+    end else begin
+      if (!s_axis_tlast) fail("credit packet held before its last cell");
+    end
+    repeat (100) @(negedge clk);
+    $display("longest wait of a scheduled beat %0d cycles", sched_wait_max);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * 400000);
+    $fatal(1, "watchdog timeout");
+  end
+
+endmodule
