@@ -1423,7 +1423,7 @@ would miss the double-bit errors that have to raise ``fault``.
        resync, resync epoch
    * - Window request (destination)
      - 41
-     - ``next_seq``, queue end, ``pkt_end``, sync parked, parked epoch,
+     - ``next_seq``, backlog, ``pkt_end``, sync parked, parked epoch,
        epoch kept
    * - Request lanes
      - 41
@@ -1553,7 +1553,7 @@ the checked comparators run their test vectors in the empty ones.
    * - Reclaim scan
      - Resync idle windows, one per cycle over all 64
    * - Scheduler visit
-     - Make at most one grant
+     - Make at most one grant, of one or more units
    * - Refresh
      - Rewrite the word and its lane, and put a window with demand back in
        the active list, one window in every fourth idle cycle
@@ -1586,13 +1586,45 @@ window back at the tail, so a window that is blocked by its window bound or
 by credit space goes round and round. The push leaves a flop one cycle after
 s2, because the list write behind it does not fit in the compute cycle.
 After such a blocked GC visit one BE window is visited, so a stuck GC window
-cannot stop the BE tier, while a GC window short of tokens or deficit keeps
-its place ahead of BE. The grant decision itself is ``rsf_crd_grant``, with
-the rules of the interface specification. A visit
-makes at most one grant, either a completion grant or a single 4-cell extra
-unit, so a window with a long backlog gets one unit per round of its tier.
-With a quantum of four cells or more, the deficit holds a window back only
-after a completion grant has driven it below one unit.
+cannot stop the BE tier.
+
+The grant decision is ``rsf_crd_grant``, with the rules of the interface
+specification. A visit makes either a completion grant or one extra grant of
+as many 4-cell units as the smallest of its bounds allows (deficit, queue,
+window, credit space and tokens). Each bound is already a whole number of
+units, so the grant is their minimum, found by four 7-bit compares in s2. The grant
+lane carries the absolute ``limit``, so a grant of 16 cells costs the same
+control cell as one of 4. We keep the backlog itself in the window word and
+compare it with ``limit - next_seq``, because the queue end ``next_seq +
+backlog`` can lie 4,095 cells ahead and a modular compare would read the
+far half as behind.
+
+Deficit round robin needs the turn of a window to last until its deficit is
+spent. With the token bucket as the bottleneck, a visit often finds fewer
+tokens than its deficit allows, and if the window then went to the tail,
+every backlogged window would get one unit per round whatever its quantum.
+So such a visit asks to keep the turn. The scheduler then holds the window
+in a turn register instead of the list, visits only that window in its tier
+(and nothing of BE while the holder is GC) until the visit comes back
+without the request, and marks those visits as continuing, so that
+``rsf_crd_grant`` adds no quantum to them. A turn also continues after a
+completion grant that leaves demand and a unit of deficit. A GC window may
+take the turn from a BE holder, which goes back to the tail of its list.
+
+A visit learns in s2 whether it may hold the turn. The scheduler works out
+the holder of the next cycle from its register and the push flop and
+answers ``turn_free`` for the window in s2. A visit that may not hold the
+turn and finds no tokens leaves its deficit as it was, so it takes no
+quantum for a turn it did not get. Pushes of a window picked in the last
+three cycles come from requests that its visit has already seen, so the
+scheduler drops them. Otherwise a free that lands during the visit would
+put the window back in the list, the request to keep the turn would be
+lost, and the next visit would add the quantum a second time.
+
+As an example, take two backlogged GC windows with quanta of 16 and 4 cells
+and tokens that arrive one unit at a time. The first window holds the turn
+for four units and the second for one, so they get 80% and 20% of the
+cells.
 
 The reserved space lives in ``rsf_crd_space`` as one register, changed only
 in s2: a grant adds to it,

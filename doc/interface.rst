@@ -443,16 +443,29 @@ Grant scheduler
 #. A completion grant is made when ``limit`` is behind ``pkt_end``. It
    advances ``limit`` past ``pkt_end`` in whole units of 4 cells and may use
    all the credit space, but only when the new ``limit - freed`` is at most
-   64.
-#. An extra grant of one 4-cell unit is made while ``next_seq + backlog`` is
-   beyond ``limit``, the deficit allows it, ``limit - freed`` stays at most 64
-   and at least 36 cells of credit space stay free after it.
+   64 and the deficit is positive. It may drive the deficit negative.
+#. An extra grant is made while ``backlog`` is greater than ``limit -
+   next_seq``. The two are compared as plain numbers, so every backlog up to
+   4,095 asks for credit. One visit grants the largest whole number of 4-cell
+   units that each of these allows:
+
+   * the deficit,
+   * the cells queued beyond ``limit``, rounded up to a unit,
+   * the window, so that ``limit - freed`` stays at most 64,
+   * the credit space, so that at least 36 cells stay free,
+   * the tokens.
+
 #. GC windows are served before BE windows. Within a tier the scheduler runs
-   deficit round robin over the windows with demand, adding the class quantum
-   (``QUANTUM``, in cells) at each visit. A completion grant may drive the
-   deficit negative.
+   deficit round robin over the windows with demand. The class quantum
+   (``QUANTUM``, in cells) is added to the deficit at the first visit of a
+   window's turn. The window keeps the turn, and is visited again without a
+   new quantum, while the tokens alone are short of the grant its deficit
+   allows, and after a completion grant that leaves demand and at least one
+   unit of deficit. A window blocked by its window or by credit space ends
+   its turn without taking the quantum. Backlogged windows of one tier are therefore
+   granted cells in proportion to their quanta.
 #. Grants are paced by a token bucket that gains ``DRAIN_RATE`` tokens per
-   1,024 cycles, holds at most 64 and spends 4 per grant unit.
+   1,024 cycles, holds at most 64 and spends one per granted cell.
 
 Every visit reads the window's word, decides and writes it back in one pass
 of the window pipeline, and a later request for the same window sees that

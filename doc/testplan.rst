@@ -195,6 +195,15 @@ goes out while a guaranteed window waits.
    * - A source left with one cell of credit starts a packet whose completion
        grant rounds up past a grant unit, and the window bound holds.
      - ``crd_completion_misaligned``
+   * - Two GC windows of one peer with quanta of 16 and 4 cells stay
+       backlogged with 200 cells while ``DRAIN_RATE`` is 32 to 64. Over
+       60,000 cycles the first gets 80% of the granted cells, within 3
+       points, and no more cells are granted than the tokens allow.
+     - ``crd_drr_quantum``
+   * - A flow of single-cell packets reporting a backlog of 3,000 gets extra
+       grants up to the window. In 6,000 cycles it moves at least 400 cells
+       and at least 80% of what a flow reporting 1,900 moves beside it.
+     - ``crd_big_backlog``
    * - A flow that loses its sync in the middle of a packet finishes the
        packet under the old epoch. No cell of the next session is accepted
        under the old sync.

@@ -193,10 +193,15 @@ module rsf_crd (
   // Scheduler
   wire                            pick_valid;
   wire [           RSF_WIN_W-1:0] pick_win;
+  wire                            pick_cont;
   wire                            pick_take;
   wire                            push_valid;
   wire [           RSF_WIN_W-1:0] push_win;
+  wire                            push_keep;
+  wire                            push_visit;
   wire                            visit_done;
+  wire [           RSF_WIN_W-1:0] visit_win;
+  wire                            turn_free;
   wire                            visit_gc;
   wire                            visit_blocked;
   wire [              GrantW-1:0] grant_cells;
@@ -362,11 +367,16 @@ module rsf_crd (
       .forget_mask         (forget_mask),
       .pick_valid          (pick_valid),
       .pick_win            (pick_win),
+      .pick_cont           (pick_cont),
       .pick_take           (pick_take),
       .push_valid          (push_valid),
       .push_win            (push_win),
+      .push_keep           (push_keep),
+      .push_visit          (push_visit),
       .visit_done          (visit_done),
+      .visit_win           (visit_win),
       .visit_gc            (visit_gc),
+      .turn_free           (turn_free),
       .visit_blocked       (visit_blocked),
       .grant_cells         (grant_cells),
       .completion          (completion),
@@ -407,11 +417,16 @@ module rsf_crd (
       .csr_refresh   (csr_refresh),
       .push_valid    (push_valid),
       .push_win      (push_win),
+      .push_keep     (push_keep),
+      .push_visit    (push_visit),
       .pick_valid    (pick_valid),
       .pick_win      (pick_win),
+      .pick_cont     (pick_cont),
       .pick_take     (pick_take),
       .visit_done    (visit_done),
+      .visit_win     (visit_win),
       .visit_gc      (visit_gc),
+      .turn_free     (turn_free),
       .visit_blocked (visit_blocked),
       .grant_cells   (grant_cells),
       .completion    (completion),

@@ -28,11 +28,16 @@ module rsf_crd_dst (
     forget_mask,
     pick_valid,
     pick_win,
+    pick_cont,
     pick_take,
     push_valid,
     push_win,
+    push_keep,
+    push_visit,
     visit_done,
+    visit_win,
     visit_gc,
+    turn_free,
     visit_blocked,
     grant_cells,
     completion,
@@ -109,11 +114,16 @@ module rsf_crd_dst (
   input wire [RSF_NUM_EP-1:0] forget_mask;
   input wire pick_valid;
   input wire [RSF_WIN_W-1:0] pick_win;
+  input wire pick_cont;
   output wire pick_take;
   output wire push_valid;
   output wire [RSF_WIN_W-1:0] push_win;
+  output wire push_keep;
+  output wire push_visit;
   output wire visit_done;
+  output wire [RSF_WIN_W-1:0] visit_win;
   output wire visit_gc;
+  input wire turn_free;
   output wire visit_blocked;
   output wire [GrantW-1:0] grant_cells;
   output wire completion;
@@ -165,7 +175,8 @@ module rsf_crd_dst (
   wire [    RSF_SEQ_W-1:0] cur_limit;
   wire [    RSF_SEQ_W-1:0] cur_freed;
   wire [    RSF_SEQ_W-1:0] cur_end;
-  wire [    RSF_SEQ_W-1:0] cur_qend;
+  wire [    RSF_SEQ_W-1:0] cur_next;
+  wire [    RSF_SEQ_W-1:0] cur_backlog;
   wire [     DeficitW-1:0] cur_deficit;
   wire [   RSF_MODE_W-1:0] s2_mode;
   wire                     s2_gc;
@@ -177,6 +188,7 @@ module rsf_crd_dst (
   wire                     visit_completion;
   wire [     DeficitW-1:0] visit_deficit;
   wire                     visit_demand;
+  wire                     visit_keep;
   wire                     visit_starve;
   wire                     visit_room_short;
   wire                     cur_demand;
@@ -239,6 +251,7 @@ module rsf_crd_dst (
       .reclaim_all   (reclaim_all),
       .pick_valid    (pick_valid),
       .pick_win      (pick_win),
+      .pick_cont     (pick_cont),
       .pick_take     (pick_take),
       .sync_busy     (sync_busy),
       .refresh_turn  (refresh_turn),
@@ -315,7 +328,8 @@ module rsf_crd_dst (
       .cur_limit       (cur_limit),
       .cur_freed       (cur_freed),
       .cur_end         (cur_end),
-      .cur_qend        (cur_qend),
+      .cur_next        (cur_next),
+      .cur_backlog     (cur_backlog),
       .cur_deficit     (cur_deficit),
       .visit_ok        (visit_ok),
       .visit_done      (visit_done),
@@ -346,10 +360,13 @@ module rsf_crd_dst (
       .tv_req     (tv_req),
       .check      (grant_check),
       .visit      (visit_ok),
+      .cont       (s2_arg[0]),
+      .turn_free  (turn_free),
       .limit      (cur_limit),
       .freed      (cur_freed),
       .pkt_end    (cur_end),
-      .qend       (cur_qend),
+      .next_seq   (cur_next),
+      .backlog    (cur_backlog),
       .deficit    (cur_deficit),
       .quantum    (quantum),
       .room       (room),
@@ -358,6 +375,7 @@ module rsf_crd_dst (
       .completion (visit_completion),
       .deficit_new(visit_deficit),
       .demand_left(visit_demand),
+      .keep       (visit_keep),
       .starve_see (visit_starve),
       .room_short (visit_room_short),
       .demand     (cur_demand),
@@ -393,20 +411,22 @@ module rsf_crd_dst (
   // The push back onto the active list leaves a flop because it is decided
   // late in s2 and the list write behind it is long. The window stays off
   // the list for one more cycle, which only delays its next visit.
+  // {push, keep the turn, visit, window}
   rsf_preg #(
-      .WIDTH(RSF_WIN_W + 1)
+      .WIDTH(RSF_WIN_W + 3)
   ) u_push (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({s2_push, s2_idx}),
-      .q    ({push_valid, push_win}),
+      .d    ({s2_push, visit_keep, visit_done, s2_idx}),
+      .q    ({push_valid, push_keep, push_visit, push_win}),
       .err  (reg_err[4])
   );
 
   // the rest of the scheduler feedback, straight from the compute stage
-  assign visit_gc = s2_gc;
+  assign visit_gc  = s2_gc;
+  assign visit_win = s2_idx;
   // Only a window or space block lets a BE window go next. A GC window short
   // of tokens or deficit keeps its turn.
   assign visit_blocked = visit_demand && (visit_cells == {GrantW{1'b0}}) && visit_room_short;

@@ -23,6 +23,7 @@ module rsf_crd_dst_arb (
     reclaim_all,
     pick_valid,
     pick_win,
+    pick_cont,
     pick_take,
     sync_busy,
     refresh_turn,
@@ -78,6 +79,7 @@ module rsf_crd_dst_arb (
   input wire reclaim_all;
   input wire pick_valid;
   input wire [RSF_WIN_W-1:0] pick_win;
+  input wire pick_cont;
   output wire pick_take;
   input wire sync_busy;
   input wire refresh_turn;
@@ -271,7 +273,7 @@ module rsf_crd_dst_arb (
         1'b1, OpScan, reclaim_q[RSF_WIN_W-1:0], {(ArgW - 2) {1'b0}}, reclaim_q[RSF_WIN_W], 1'b1
       };
     end else if (take_visit) begin
-      s0_d = {1'b1, OpVisit, pick_win, {ArgW{1'b0}}};
+      s0_d = {1'b1, OpVisit, pick_win, {(ArgW - 1) {1'b0}}, pick_cont};
     end else if (take_refresh) begin
       s0_d = {1'b1, OpScan, refresh_idx, {ArgW{1'b0}}};
     end else begin

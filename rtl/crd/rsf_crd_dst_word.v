@@ -24,7 +24,8 @@ module rsf_crd_dst_word (
     cur_limit,
     cur_freed,
     cur_end,
-    cur_qend,
+    cur_next,
+    cur_backlog,
     cur_deficit,
     visit_ok,
     visit_done,
@@ -72,7 +73,7 @@ module rsf_crd_dst_word (
 
   // Request table word, placed above the grant word
   localparam integer NextLo = 48;
-  localparam integer QendLo = 60;
+  localparam integer BacklogLo = 60;
   localparam integer EndLo = 72;
   localparam integer PendBit = 84;
   localparam integer PendEpochLo = 85;
@@ -117,7 +118,8 @@ module rsf_crd_dst_word (
   output wire [RSF_SEQ_W-1:0] cur_limit;
   output wire [RSF_SEQ_W-1:0] cur_freed;
   output wire [RSF_SEQ_W-1:0] cur_end;
-  output wire [RSF_SEQ_W-1:0] cur_qend;
+  output wire [RSF_SEQ_W-1:0] cur_next;
+  output wire [RSF_SEQ_W-1:0] cur_backlog;
   output wire [DeficitW-1:0] cur_deficit;
   output wire visit_ok;
   output wire visit_done;
@@ -146,7 +148,6 @@ module rsf_crd_dst_word (
   wire [RSF_EPOCH_W-1:0] cur_rob_epoch;
   wire [            2:0] cur_unsent;
   wire                   cur_resync;
-  wire [  RSF_SEQ_W-1:0] cur_next;
   wire                   cur_pend;
   wire [RSF_EPOCH_W-1:0] cur_pend_epoch;
   wire                   cur_kept;
@@ -196,7 +197,7 @@ module rsf_crd_dst_word (
   assign cur_resync = s2_cur[ResyncBit];
   assign cur_next = s2_cur[NextLo+:RSF_SEQ_W];
   assign cur_end = s2_cur[EndLo+:RSF_SEQ_W];
-  assign cur_qend = s2_cur[QendLo+:RSF_SEQ_W];
+  assign cur_backlog = s2_cur[BacklogLo+:RSF_SEQ_W];
   assign cur_pend = s2_cur[PendBit];
   assign cur_pend_epoch = s2_cur[PendEpochLo+:RSF_EPOCH_W];
   assign cur_kept = s2_cur[KeptBit];
@@ -319,7 +320,7 @@ module rsf_crd_dst_word (
       OpLane: begin
         if (lane_on && lane_sync_req) begin
           s2_new[NextLo+:RSF_SEQ_W] = lane_next;
-          s2_new[QendLo+:RSF_SEQ_W] = lane_next + lane_backlog;
+          s2_new[BacklogLo+:RSF_SEQ_W] = lane_backlog;
           s2_new[EndLo+:RSF_SEQ_W] = lane_end;
           s2_new[PendBit] = 1'b1;
           s2_new[PendEpochLo+:RSF_EPOCH_W] = lane_epoch;
@@ -337,7 +338,7 @@ module rsf_crd_dst_word (
             s2_resync = !cur_resync;
           end else if (cur_synced && lane_epoch_match && !cur_pend) begin
             s2_new[NextLo+:RSF_SEQ_W] = lane_next;
-            s2_new[QendLo+:RSF_SEQ_W] = lane_next + lane_backlog;
+            s2_new[BacklogLo+:RSF_SEQ_W] = lane_backlog;
             s2_new[EndLo+:RSF_SEQ_W] = lane_end;
             s2_push = 1'b1;
           end
@@ -387,7 +388,7 @@ module rsf_crd_dst_word (
       end
       OpScan: begin
         if (s2_arg[0]) begin
-          if (run && cur_synced && !cur_pend && !cur_resync && (cur_qend == cur_next) &&
+          if (run && cur_synced && !cur_pend && !cur_resync && (cur_backlog == {RSF_SEQ_W{1'b0}}) &&
               (held != {RSF_SEQ_W{1'b0}}) && (s2_arg[1] || !s2_gc)) begin
             s2_new[ResyncBit] = 1'b1;
             s2_new[ResyncEpochLo+:RSF_EPOCH_W] = cur_epoch;

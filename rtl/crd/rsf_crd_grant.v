@@ -1,8 +1,10 @@
 // Grant decision for one scheduler visit of a window.
-// We add the class quantum to the deficit and make at most one grant: a
-// completion grant up to pkt_end, or one extra 4-cell unit when the
-// deficit, the 64-cell window, the 36-cell completion reserve and the token
-// bucket all allow it. Every grant keeps limit - freed within the window.
+// The first visit of a turn adds the class quantum to the deficit. A visit
+// makes a completion grant up to pkt_end, or as many extra 4-cell units as
+// the deficit, the queue, the 64-cell window, the 36-cell completion reserve
+// and the token bucket all allow. When only the tokens fall short, keep asks
+// the scheduler to leave the turn with this window, so a later visit spends
+// the rest of the deficit without a new quantum.
 module rsf_crd_grant (
     clk,
     rst_n,
@@ -10,10 +12,13 @@ module rsf_crd_grant (
     tv_req,
     check,
     visit,
+    cont,
+    turn_free,
     limit,
     freed,
     pkt_end,
-    qend,
+    next_seq,
+    backlog,
     deficit,
     quantum,
     room,
@@ -22,6 +27,7 @@ module rsf_crd_grant (
     completion,
     deficit_new,
     demand_left,
+    keep,
     starve_see,
     room_short,
     demand,
@@ -51,10 +57,13 @@ module rsf_crd_grant (
   input wire tv_req;
   input wire check;
   input wire visit;
+  input wire cont;
+  input wire turn_free;
   input wire [RSF_SEQ_W-1:0] limit;
   input wire [RSF_SEQ_W-1:0] freed;
   input wire [RSF_SEQ_W-1:0] pkt_end;
-  input wire [RSF_SEQ_W-1:0] qend;
+  input wire [RSF_SEQ_W-1:0] next_seq;
+  input wire [RSF_SEQ_W-1:0] backlog;
   input wire [DeficitW-1:0] deficit;
   input wire [RSF_QUANTUM_W-1:0] quantum;
   input wire [RoomW-1:0] room;
@@ -63,6 +72,7 @@ module rsf_crd_grant (
   output wire completion;
   output reg [DeficitW-1:0] deficit_new;
   output wire demand_left;
+  output wire keep;
   output wire starve_see;
   output wire room_short;
   output wire demand;
@@ -72,9 +82,9 @@ module rsf_crd_grant (
   wire        [RSF_SEQ_W-1:0] end_gap;
   wire                        end_behind;
   wire                        end_equal;
+  wire        [RSF_SEQ_W-1:0] ahead;
+  wire                        limit_behind;
   wire        [RSF_SEQ_W-1:0] queue_gap;
-  wire                        queue_behind;
-  wire                        queue_equal;
   wire        [          2:0] cmp_err;
   wire        [   GrantW-1:0] window_room;
   wire signed [   DeficitW:0] deficit_sum;
@@ -91,15 +101,22 @@ module rsf_crd_grant (
   wire        [   GrantW-1:0] window_cells;
   wire        [   GrantW-1:0] space_cells;
   wire        [   GrantW-1:0] token_cells;
-  reg         [   GrantW-1:0] extra_cells;
+  wire        [   GrantW-1:0] queue_deficit_cells;
+  wire        [   GrantW-1:0] window_space_cells;
+  wire        [   GrantW-1:0] want_cells;
+  wire        [   GrantW-1:0] extra_cells;
   wire                        blocked_window;
   wire                        blocked_space;
   wire                        blocked_token;
+  wire                        keep_extra;
+  wire                        keep_wait;
+  wire                        keep_done;
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        unused_held_behind;
   wire                        unused_held_equal;
+  wire                        unused_ahead_equal;
   wire        [          2:0] unused_tv_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -133,16 +150,18 @@ module rsf_crd_grant (
       .tv_done   (unused_tv_done[1])
   );
 
-  rsf_seqcmp_chk u_queue_cmp (
+  // The queue end is next_seq + backlog with backlog up to 4,095, which a
+  // modular compare cannot judge, so we compare backlog with limit - next_seq.
+  rsf_seqcmp_chk u_ahead_cmp (
       .clk       (clk),
       .rst_n     (rst_n),
       .lat       (lat),
       .use_valid (check),
-      .a         (qend),
-      .b         (limit),
-      .diff      (queue_gap),
-      .a_behind_b(queue_behind),
-      .equal     (queue_equal),
+      .a         (limit),
+      .b         (next_seq),
+      .diff      (ahead),
+      .a_behind_b(limit_behind),
+      .equal     (unused_ahead_equal),
       .tv_req    (tv_req),
       .err       (cmp_err[2]),
       .tv_done   (unused_tv_done[2])
@@ -154,16 +173,17 @@ module rsf_crd_grant (
   assign window_room = (held > {{(RSF_SEQ_W - GrantW) {1'b0}}, Window}) ? {GrantW{1'b0}} :
                        Window - held[GrantW-1:0];
 
-  // DRR quantum for this visit
+  // DRR quantum, once per turn
   assign deficit_in = deficit;
   assign deficit_sum = {deficit_in[DeficitW-1], deficit_in} + $signed(
-      {{(DeficitW + 1 - RSF_QUANTUM_W) {1'b0}}, quantum}
+      {{(DeficitW + 1 - RSF_QUANTUM_W) {1'b0}}, cont ? {RSF_QUANTUM_W{1'b0}} : quantum}
   );
   assign deficit_visit = (deficit_sum > DeficitMaxWide) ? DeficitMax : deficit_sum[DeficitW-1:0];
 
   // completion grant, rounded up to whole units
   assign need_completion = !end_behind && !end_equal;
-  assign need_extra = !queue_behind && !queue_equal;
+  assign need_extra = !limit_behind && (backlog > ahead);
+  assign queue_gap = backlog - ahead;
   assign end_far = end_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, Window};
   assign completion_cells = (end_gap[GrantW-1:0] + UnitRound) & UnitMask;
   assign completion_ok = !end_far && (completion_cells <= window_room) &&
@@ -182,16 +202,12 @@ module rsf_crd_grant (
                        (room[GrantW-1:0] - Reserve[GrantW-1:0]) & UnitMask;
   assign token_cells = tokens & UnitMask;
 
-  // Each bound is a whole number of units or zero, so one unit fits when
-  // none of them is zero.
-  always @* begin
-    extra_cells = {GrantW{1'b0}};
-    if ((queue_cells != {GrantW{1'b0}}) && (deficit_cells != {GrantW{1'b0}}) &&
-        (window_cells != {GrantW{1'b0}}) && (space_cells != {GrantW{1'b0}}) &&
-        (token_cells != {GrantW{1'b0}})) begin
-      extra_cells = Unit;
-    end
-  end
+  // Every bound is a whole number of units or zero, so their minimum is too.
+  assign queue_deficit_cells = (queue_cells < deficit_cells) ? queue_cells : deficit_cells;
+  assign window_space_cells = (window_cells < space_cells) ? window_cells : space_cells;
+  assign want_cells = (queue_deficit_cells < window_space_cells) ? queue_deficit_cells :
+                      window_space_cells;
+  assign extra_cells = (token_cells < want_cells) ? token_cells : want_cells;
 
   assign grant_cells = !visit ? {GrantW{1'b0}} :
                        need_completion ? (completion_ok ? completion_cells : {GrantW{1'b0}}) :
@@ -203,12 +219,20 @@ module rsf_crd_grant (
   assign blocked_space = need_completion ?
                          ({{(RoomW - GrantW) {1'b0}}, completion_cells} > room) :
                          (space_cells == {GrantW{1'b0}});
-  assign blocked_token = need_completion ? (completion_cells > tokens) :
-                         (token_cells == {GrantW{1'b0}});
+  assign blocked_token = need_completion ? (completion_cells > tokens) : (token_cells < want_cells);
   assign demand_left = need_completion ?
       (!completion_ok || (need_extra && (queue_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, grant_cells}))) :
       (need_extra && (queue_gap > {{(RSF_SEQ_W - GrantW) {1'b0}}, grant_cells}));
   assign room_short = blocked_window || blocked_space;
+
+  // The turn stays while only tokens are short, or after a completion grant
+  // that leaves a unit of deficit for the queue behind it.
+  assign keep_extra = !need_completion && need_extra && blocked_token;
+  assign keep_wait = need_completion && !blocked_window && !blocked_space && blocked_token &&
+                     (deficit_visit > 0);
+  assign keep_done = completion_ok && demand_left &&
+                     (deficit_after >= $signed({{(DeficitW - GrantW) {1'b0}}, Unit}));
+  assign keep = visit && turn_free && (keep_extra || keep_wait || (need_completion && keep_done));
   assign demand = need_completion || need_extra;
   assign starve_see = visit && need_completion && !completion_ok && !blocked_window &&
                       blocked_space;
@@ -220,7 +244,9 @@ module rsf_crd_grant (
     if (!need_completion && !need_extra) begin
       deficit_new = (deficit_in > 0) ? {DeficitW{1'b0}} : deficit;
     end else if ((grant_cells == {GrantW{1'b0}}) &&
-                 (blocked_window || blocked_space || blocked_token)) begin
+                 (blocked_window || blocked_space ||
+                  (blocked_token && !keep && (deficit_visit > 0)))) begin
+      // not served and not holding the turn, so the quantum is not taken
       deficit_new = deficit;
     end else if (!demand_left && (deficit_after > 0)) begin
       deficit_new = {DeficitW{1'b0}};

@@ -1,7 +1,9 @@
-// Active lists, token bucket and idle reclaim timer of the grant scheduler.
-// Windows with demand wait in one of two FIFOs, guaranteed credit before
-// best effort, and a visit that leaves demand puts its window back at the
-// tail. A GC visit blocked by its window or by credit space lets one BE
+// Active lists, turn register, token bucket and idle reclaim timer of the
+// grant scheduler. Windows with demand wait in one of two FIFOs, guaranteed
+// credit before best effort, and a visit that leaves demand puts its window
+// back at the tail. A window short only of tokens keeps the turn in a
+// register instead and is the only one of its tier visited until its deficit
+// is spent. A GC visit blocked by its window or by credit space lets one BE
 // visit go next, so a blocked GC window never stops the best-effort tier.
 module rsf_crd_sched (
     clk,
@@ -14,11 +16,16 @@ module rsf_crd_sched (
     csr_refresh,
     push_valid,
     push_win,
+    push_keep,
+    push_visit,
     pick_valid,
     pick_win,
+    pick_cont,
     pick_take,
     visit_done,
+    visit_win,
     visit_gc,
+    turn_free,
     visit_blocked,
     grant_cells,
     completion,
@@ -54,11 +61,16 @@ module rsf_crd_sched (
   input wire [RSF_TMO_W-1:0] csr_refresh;
   input wire push_valid;
   input wire [RSF_WIN_W-1:0] push_win;
+  input wire push_keep;
+  input wire push_visit;
   output wire pick_valid;
   output wire [RSF_WIN_W-1:0] pick_win;
+  output wire pick_cont;
   input wire pick_take;
   input wire visit_done;
+  input wire [RSF_WIN_W-1:0] visit_win;
   input wire visit_gc;
+  output wire turn_free;
   input wire visit_blocked;
   input wire [GrantW-1:0] grant_cells;
   input wire completion;
@@ -73,6 +85,25 @@ module rsf_crd_sched (
   reg  [RSF_NUM_WIN-1:0] inlist_d;
   wire                   push_gc;
   wire                   push_ok;
+  wire                   turn_valid;
+  wire [  RSF_WIN_W-1:0] turn_win;
+  reg  [    RSF_WIN_W:0] turn_d;
+  wire                   turn_gc;
+  wire                   turn_wait;
+  wire                   turn_fly;
+  wire                   turn_end;
+  wire                   turn_take;
+  wire                   turn_bump;
+  wire                   hint_drop;
+  wire [3*RSF_WIN_W+2:0] picked_q;
+  wire                   next_gc;
+  wire                   gc_hold;
+  wire                   be_hold;
+  wire                   gc_ready;
+  wire                   be_ready;
+  wire                   list_push;
+  wire [  RSF_WIN_W-1:0] list_win;
+  wire                   list_gc;
   wire [  RSF_WIN_W-1:0] gc_head;
   wire [  RSF_WIN_W-1:0] be_head;
   wire                   gc_empty;
@@ -93,7 +124,7 @@ module rsf_crd_sched (
   wire [  RSF_TMO_W+1:0] starve_d;
   wire [     GrantW-1:0] spend_q;
   wire [  TokenIntW-1:0] token_left;
-  wire [            6:0] reg_err;
+  wire [            8:0] reg_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            6:0] unused_gc_count;
@@ -102,14 +133,82 @@ module rsf_crd_sched (
 
   // list membership
   assign push_gc = csr_class_mode[push_win[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC;
-  assign push_ok = push_valid && active && !inlist_q[push_win];
+
+  // Windows picked in the last three cycles, newest in the low bits. Any
+  // other push of a window whose visit is in flight comes from a request that
+  // the visit has already seen, so we drop it and let the visit's own push
+  // decide between the list and the turn.
+  rsf_preg #(
+      .WIDTH(3 * RSF_WIN_W + 3)
+  ) u_picked (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({picked_q[2*RSF_WIN_W+1:0], pick_take, pick_win}),
+      .q    (picked_q),
+      .err  (reg_err[8])
+  );
+
+  assign hint_drop = !push_visit &&
+      ((picked_q[RSF_WIN_W] && (picked_q[RSF_WIN_W-1:0] == push_win)) ||
+       (picked_q[2*RSF_WIN_W+1] && (picked_q[RSF_WIN_W+1+:RSF_WIN_W] == push_win)) ||
+       (picked_q[3*RSF_WIN_W+2] && (picked_q[2*RSF_WIN_W+2+:RSF_WIN_W] == push_win)));
+
+  // The turn holder is waiting while it is marked in a list and in flight
+  // otherwise.
+  assign turn_gc = csr_class_mode[turn_win[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC;
+  assign turn_wait = turn_valid && inlist_q[turn_win];
+  assign turn_fly = turn_valid && !inlist_q[turn_win];
+  assign turn_end = turn_fly && push_visit && (push_win == turn_win);
+
+  // A GC window takes the turn from a BE holder, which goes back to its list.
+  assign turn_take = push_valid && push_keep && active && !inlist_q[push_win] &&
+                     (!turn_valid || turn_end || (push_gc && !turn_gc));
+  assign turn_bump = turn_take && turn_wait && !turn_end;
+
+  always @* begin
+    turn_d = {turn_valid, turn_win};
+    if (turn_end) begin
+      turn_d[RSF_WIN_W] = 1'b0;
+    end
+    if (turn_take) begin
+      turn_d = {1'b1, push_win};
+    end
+    if (clear) begin
+      turn_d = {(RSF_WIN_W + 1) {1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_WIN_W + 1)
+  ) u_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (turn_d),
+      .q    ({turn_valid, turn_win}),
+      .err  (reg_err[7])
+  );
+
+  // A visit in s2 may keep the turn when the holder after this cycle is
+  // itself, nobody, or a BE window while the visit is GC.
+  assign next_gc = csr_class_mode[turn_d[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC;
+  assign turn_free = !turn_d[RSF_WIN_W] || (turn_d[RSF_WIN_W-1:0] == visit_win) ||
+                     (visit_gc && !next_gc);
+
+  assign push_ok = push_valid && active && !inlist_q[push_win] && !turn_take && !hint_drop;
+  assign list_push = push_ok || turn_bump;
+  assign list_win = turn_bump ? turn_win : push_win;
+  assign list_gc = turn_bump ? 1'b0 : push_gc;
 
   always @* begin
     inlist_d = inlist_q;
     if (pick_take) begin
       inlist_d[pick_win] = 1'b0;
     end
-    if (push_ok) begin
+    if (push_ok || turn_take) begin
       inlist_d[push_win] = 1'b1;
     end
     if (clear) begin
@@ -129,9 +228,16 @@ module rsf_crd_sched (
       .err  (reg_err[0])
   );
 
+  // A holder of the turn stands in for the head of its list, and a GC
+  // holder stops the BE tier as well.
+  assign gc_hold = turn_valid && turn_gc;
+  assign be_hold = turn_valid && !turn_gc;
+  assign gc_ready = gc_hold ? turn_wait : !gc_empty;
+  assign be_ready = !gc_hold && (be_hold ? turn_wait : !be_empty);
+
   // Both lists are drained while the endpoint is disabled.
-  assign pop_gc = (pick_take && pick_gc) || (clear && !gc_empty);
-  assign pop_be = (pick_take && !pick_gc) || (clear && !be_empty);
+  assign pop_gc = (pick_take && pick_gc && !gc_hold) || (clear && !gc_empty);
+  assign pop_be = (pick_take && !pick_gc && !be_hold) || (clear && !be_empty);
 
   rsf_fifo #(
       .WIDTH(RSF_WIN_W),
@@ -141,8 +247,8 @@ module rsf_crd_sched (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
-      .push (push_ok && push_gc),
-      .wdata(push_win),
+      .push (list_push && list_gc),
+      .wdata(list_win),
       .pop  (pop_gc),
       .rdata(gc_head),
       .full (gc_full),
@@ -159,8 +265,8 @@ module rsf_crd_sched (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
-      .push (push_ok && !push_gc),
-      .wdata(push_win),
+      .push (list_push && !list_gc),
+      .wdata(list_win),
       .pop  (pop_be),
       .rdata(be_head),
       .full (be_full),
@@ -169,12 +275,13 @@ module rsf_crd_sched (
       .err  (reg_err[2])
   );
 
-  assign list_overflow = push_ok && (push_gc ? gc_full : be_full);
+  assign list_overflow = list_push && (list_gc ? gc_full : be_full);
 
   // pick, GC first
-  assign pick_gc = !gc_empty && !(prefer_be_q && !be_empty);
-  assign pick_valid = active && !clear && (!gc_empty || !be_empty);
-  assign pick_win = pick_gc ? gc_head : be_head;
+  assign pick_gc = gc_ready && !(prefer_be_q && be_ready);
+  assign pick_valid = active && !clear && (gc_ready || be_ready);
+  assign pick_win = (pick_gc ? gc_hold : be_hold) ? turn_win : pick_gc ? gc_head : be_head;
+  assign pick_cont = pick_gc ? gc_hold : be_hold;
   assign prefer_be_d = (visit_done && visit_gc && visit_blocked) ||
                        (prefer_be_q && !(pick_take && !pick_gc));
 

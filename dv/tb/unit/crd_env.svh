@@ -77,7 +77,8 @@ class crd_env;
   int win_end[RSF_NUM_WIN];
   int win_backlog[RSF_NUM_WIN];
   int win_end_old[RSF_NUM_WIN];
-  int win_qend_old[RSF_NUM_WIN];
+  int win_next_old[RSF_NUM_WIN];
+  int win_backlog_old[RSF_NUM_WIN];
   int win_update[RSF_NUM_WIN];
   int win_event[RSF_NUM_WIN];
   int exp_sync_seq[RSF_NUM_WIN][$];
@@ -214,7 +215,8 @@ class crd_env;
       win_end[w] = 0;
       win_backlog[w] = 0;
       win_end_old[w] = 0;
-      win_qend_old[w] = 0;
+      win_next_old[w] = 0;
+      win_backlog_old[w] = 0;
       win_update[w] = -1000;
       win_event[w] = -1000;
       exp_echo_due[w] = -1;
@@ -423,7 +425,8 @@ class crd_env;
           win_end[w] = m.req_end[c];
           win_backlog[w] = m.req_backlog[c];
           win_end_old[w] = m.req_end[c];
-          win_qend_old[w] = seq_add(m.req_next[c], m.req_backlog[c]);
+          win_next_old[w] = m.req_next[c];
+          win_backlog_old[w] = m.req_backlog[c];
           win_update[w] = cycle;
           exp_sync_seq[w].push_back(m.req_next[c]);
           exp_sync_due[w].push_back(cycle + sync_bound());
@@ -437,7 +440,8 @@ class crd_env;
           if (exp_resync_due[w] < 0) exp_resync_due[w] = cycle + 2 * refresh + 512;
         end else begin
           win_end_old[w] = win_end[w];
-          win_qend_old[w] = seq_add(win_next[w], win_backlog[w]);
+          win_next_old[w] = win_next[w];
+          win_backlog_old[w] = win_backlog[w];
           win_next[w] = m.req_next[c];
           win_end[w] = m.req_end[c];
           win_backlog[w] = m.req_backlog[c];
@@ -706,6 +710,14 @@ class crd_env;
     return a > b ? a : b;
   endfunction
 
+  // Whether next + backlog lies beyond seq. A backlog can reach 4,095, so it
+  // is compared with the signed distance from next to seq, not modulo 4,096.
+  function bit queue_past(int next, int backlog, int seq);
+    int d = seq_dist(next, seq);
+    if (d >= RSF_SEQ_HALF) d -= SEQ_MASK + 1;
+    return backlog > d;
+  endfunction
+
   // One limit advance of a synced window, classified as completion or extra grant
   function void check_grant(int w, int old_lim, int new_lim, int reserved, ref bit be_grant);
     int delta = seq_dist(old_lim, new_lim);
@@ -722,8 +734,9 @@ class crd_env;
       fail($sformatf("window %0d grant of %0d cells is not whole units", w, delta));
     completion = seq_ahead(end_now, old_lim) || (recent && seq_ahead(win_end_old[w], old_lim));
     if (!completion) begin
-      bit demand = seq_ahead(qend_now, seq_add(new_lim, -RSF_GRANT_UNIT))
-                || (recent && seq_ahead(win_qend_old[w], seq_add(new_lim, -RSF_GRANT_UNIT)));
+      bit demand = queue_past(win_next[w], win_backlog[w], seq_add(new_lim, -RSF_GRANT_UNIT))
+                || (recent && queue_past(win_next_old[w], win_backlog_old[w],
+                                         seq_add(new_lim, -RSF_GRANT_UNIT)));
       if (!demand)
         fail($sformatf("window %0d extra grant %0d -> %0d without demand (queue end %0d)", w,
                        old_lim, new_lim, qend_now));

@@ -164,10 +164,6 @@ there without failing it.
   once per refresh period. A cell that has left the plane model but is not
   yet counted when the counter is read would make the count one short. This
   did not happen at the test's seed.
-- One 4-cell unit per extra-grant visit now follows the specification's
-  deficit round robin, but with the default quanta of 16 and 8 cells the
-  windows of one tier then get equal service, and the quantum only matters
-  once a completion grant has driven a deficit negative.
 - The mode change hold is a time bound of 4,160 cycles, not a handshake. A
   host that holds `m_axis` longer, or a credit cell that waits out the gap
   timeout, can still let a scheduled cell overtake an older credit packet of
