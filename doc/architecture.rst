@@ -104,8 +104,10 @@ VOQ updates (rsf_ing to rsf_crd and rsf_spr)
    ``ing_voq_upd_head_sched`` (the head packet was accepted in scheduled
    mode) and ``ing_voq_upd_head_new`` (the head packet changed with this
    update: an append to an empty VOQ, or the pop or flush of the head
-   packet's EOP cell with another packet behind it). rsf_ing also watches the
-   packet go below, so that a flush never takes a packet that has started.
+   packet's EOP cell with another packet behind it). A head packet that is
+   being flushed shows as no head: length 0, and its cells left out of
+   ``ing_voq_upd_cells``. rsf_ing also watches the packet go below, so that a
+   flush never takes a packet that has started.
    The summary flops
    ``ing_voq_nonempty`` and ``ing_voq_sched`` (head packet is scheduled)
    hold one bit per VOQ.
@@ -316,8 +318,8 @@ it when.
      - cells queued
      - The queue cap in ``rsf_ing_rx`` needs the count of the beat's VOQ in
        the cycle of the beat
-   * - Summary registers, 64 x 3 bits
-     - ``ing_voq_nonempty``, ``ing_voq_sched``, head busy
+   * - Summary registers, 64 x 4 bits
+     - ``ing_voq_nonempty``, ``ing_voq_sched``, head busy, head flushing
      - Flush selection and the other units
 
 Each register file word and each VOQ's summary bits are an ``rsf_preg`` with
@@ -383,7 +385,7 @@ VOQ updates
 Stage 1 of every request loads the update register, so ``ing_voq_upd_valid``
 follows a request by two cycles and never comes more than once per cycle.
 ``ing_voq_upd_cells`` is the queued cell count less the unsent cells of a head
-packet that has started. ``ing_voq_upd_head_new`` is set for an append to an
+packet that has started or is being flushed. ``ing_voq_upd_head_new`` is set for an append to an
 empty VOQ and for a pop or flush step of a head packet's last cell with
 another packet behind it. A pop at cycle t gives its update at t + 2, well
 before a later pop of the same VOQ (no earlier than t + 4) returns data at
@@ -405,13 +407,34 @@ flags in the cycle of the step. A VOQ wants a flush when it is not empty and:
 
 * the destination is at or above ``csr_ep_count``, or
 * ``crd_peer_lost`` is set for the destination and the head packet is a
-  credit packet.
+  credit packet, or
+* its head is flushing.
 
 A VOQ whose head is busy is never stepped. The head is busy from the go that
 rsf_crd gives for it (or, for a scheduled packet, from its first pop) until
 the pop of its last cell, and also while a go request for the VOQ is waiting
 for its answer. So a packet that has started always finishes and the flush
-takes the packets behind it. To know about the go, rsf_ing watches
+takes the packets behind it.
+
+Each head packet has one owner, and busy and flushing never meet. rsf_ing
+holds every queued cell. A busy head belongs to the sender: rsf_crd has
+charged it and rsf_spr holds it as its packet in progress or its charged
+packet, and only pops take it, to its EOP. A head is flushing from the flush
+step of a cell that is not its EOP to the step of its EOP, and only flush
+steps take it. Its summary scheduled bit is clear and its updates show no
+head, so neither a go nor the calendar can start it, and the walk takes it
+whatever the destination's state is. A loss that ends, or an endpoint count
+that grows back, therefore stops only the start of new flushes, never one
+inside a packet. At a disable rsf_spr forgets its packet in progress and its
+charged packet, with any cell popped but not loaded, and rsf_crd unsyncs the
+flows and leaves their fresh bits clear. rsf_ing turns every busy head into a
+flushing one, in a cycle with no pop or write of that VOQ in its pipeline,
+from the cycle ``csr_enable`` falls until three cycles after it rises: pops
+and go answers of the old life end one cycle after the fall, and those of the
+new life start later than that after the rise. The flush counts the rest of
+the packet in ``ING_FLUSH``, and its EOP step names the packet behind it with
+``head_new``, which makes that head fresh in rsf_crd, so it gets a go after
+the next enable. To know about the go, rsf_ing watches
 ``spr_go_valid``, ``spr_go_voq``, ``crd_go_done`` and ``crd_go_ok``. The walk
 sits in ``rsf_ing_flush``. It registers ``csr_ep_count`` and
 ``crd_peer_lost`` before they enter the requests, which keeps the port inputs
@@ -1441,7 +1464,9 @@ source chooses.
 After reset, and again when the endpoint is disabled, a scan walks all 64
 entries of both pipelines. After reset it writes zero words and no word is
 checked until it is done. After a disable it unsyncs every entry and keeps
-the VOQ fields. The scan takes 64 cycles and VOQ updates wait for it in a
+the VOQ fields. A flow whose packet was started or charged has its fresh bit
+clear until rsf_ing has flushed that packet and names the next head
+(`Flushes`_). The scan takes 64 cycles and VOQ updates wait for it in a
 16-entry queue.
 
 Pipeline

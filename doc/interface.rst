@@ -186,7 +186,10 @@ When ``CTRL.ENABLE`` goes high, each plane receiver returns two credits (two
 one-cycle pulses on ``pl_rx_credit[p]``) and the endpoint starts its quiet
 period (`Restart announcements`_). Clearing ``CTRL.ENABLE`` while traffic runs
 behaves as a reset of the endpoint seen from its peers, except that registers
-and counters keep their values.
+and counters keep their values. A packet that was started toward the fabric
+(its credit go is given, or its first cell is sent) is dropped whole: the
+cells it has not sent are flushed and counted in ``ING_FLUSH``. The packets
+queued behind it stay and are sent after the next enable.
 
 Plane links
 ===========
@@ -356,7 +359,8 @@ bits 64c+63:64c, and the endpoint fields in lane 4. Bits 495:320 are zero.
    * - 23:12
      - ``pkt_end``
      - ``next_seq`` plus the unsent cells of the packet in progress, or plus
-       the head packet length when no packet is in progress
+       the head packet length when no packet is in progress. A packet being
+       flushed is no head packet, so with ``backlog`` 0 it is ``next_seq``
    * - 11:0
      - ``limit``
      - The window's limit
@@ -806,8 +810,10 @@ lost is dropped at ``tlast`` without holding ``tready``. For a destination
 removed by a smaller ``EP_COUNT``, every queued packet is flushed. A packet
 that has already been started toward the fabric (its credit go is given, or
 its first cell is sent) always finishes, and the flush takes the packets
-behind it. ``ING_FLUSH`` counts the flushed cells, one per cell, whether the
-packet was queued or dropped at ingress. For example, a lost peer with two
+behind it. A flush takes whole packets: a packet whose flush has begun is
+flushed to its last cell, even if the peer's loss ends or the endpoint count
+grows back meanwhile. ``ING_FLUSH`` counts the flushed cells, one per cell,
+whether the packet was queued, dropped at ingress or dropped at a disable. For example, a lost peer with two
 credit packets of 3 and 5 cells queued and one of 2 cells arriving adds 10.
 
 Resequencing and egress

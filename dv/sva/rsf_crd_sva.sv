@@ -160,8 +160,11 @@ module rsf_crd_sva #(
   )))
   else $error("rsf_crd control cell dropped before spr took it");
 
+  // The hints are registered from the flow words, so they fall one cycle
+  // after crd_quiet rises at a disable. rsf_spr asks for no go while quiet.
   a_quiet_no_elig :
-  assert property (@(posedge clk) disable iff (!rst_n) crd_quiet |-> (crd_voq_elig == '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_quiet && $past(crd_quiet) |-> (crd_voq_elig == '0))
   else $error("rsf_crd VOQ eligible during the quiet period");
 
 endmodule

@@ -45,6 +45,7 @@ module rsf_ing_sva (
     input logic [  8:0] flush_owed_sum,
     input logic [767:0] cells_bus,
     input logic [ 63:0] busy,
+    input logic [ 63:0] flushing,
     input logic         s1_valid,
     input logic [  1:0] s1_kind,
     input logic [  5:0] s1_voq,
@@ -197,16 +198,40 @@ module rsf_ing_sva (
       s1_valid && s1_kind != KindPop && s1_kind != KindApp |-> !busy[s1_voq])
   else $error("rsf_ing flush inside a started packet of VOQ %0d", s1_voq);
 
+  // A packet is flushed whole: once its flush has begun it is neither
+  // started nor popped, and the walk goes on to its EOP
+  a_flushing_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy & flushing) == '0)
+  else $error("rsf_ing VOQ head both started and flushing: %h", busy & flushing);
+
+  a_flushing_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spr_pop_valid |-> !flushing[spr_pop_voq])
+  else $error("rsf_ing pop of VOQ %0d whose head is being flushed", spr_pop_voq);
+
+  a_flush_step_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && s1_kind != KindPop && s1_kind != KindApp && !s1_eop |=> flushing[$past(
+      s1_voq
+  )])
+  else $error("rsf_ing flush of VOQ %0d stopped inside a packet", $past(s1_voq));
+
+  // A disable leaves no head started or charged
+  a_disable_drops_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !csr_enable [* 4] |-> busy == '0)
+  else $error("rsf_ing VOQ heads still started after a disable: %h", busy);
+
   // Reference of the queued packet lengths, per VOQ, in append order. It
   // follows the table pipeline, so an append counts from its second stage.
   int unsigned lengths[NumVoq][$];
   bit started[NumVoq];
   logic [5:0] app_len_s1;
 
+  // A head that is started or being flushed is left out
   function automatic int unsigned complete_cells(int v);
     int unsigned sum = 0;
     foreach (lengths[v][i]) sum += lengths[v][i];
-    if (started[v] && lengths[v].size() != 0) sum -= lengths[v][0];
+    if ((started[v] || flushing[v]) && lengths[v].size() != 0) sum -= lengths[v][0];
     return sum;
   endfunction
 
@@ -266,7 +291,8 @@ module rsf_ing_sva (
   always @(negedge clk) begin
     if (rst_n && ing_voq_upd_valid) begin
       upd_ref_cells = complete_cells(int'(ing_voq_upd_voq));
-      upd_ref_len   = lengths[ing_voq_upd_voq].size() ? lengths[ing_voq_upd_voq][0] : 0;
+      upd_ref_len   = (lengths[ing_voq_upd_voq].size() && !flushing[ing_voq_upd_voq]) ?
+          lengths[ing_voq_upd_voq][0] : 0;
       a_upd_cells :
       assert (int'(ing_voq_upd_cells) == upd_ref_cells)
       else
@@ -286,7 +312,7 @@ module rsf_ing_sva (
             upd_ref_len
         );
       a_upd_nonempty :
-      assert (ing_voq_nonempty[ing_voq_upd_voq] == (upd_ref_len != 0))
+      assert (ing_voq_nonempty[ing_voq_upd_voq] == (lengths[ing_voq_upd_voq].size() != 0))
       else $error("rsf_ing VOQ %0d nonempty flag disagrees", ing_voq_upd_voq);
       a_upd_sched_flag :
       assert (ing_voq_sched[ing_voq_upd_voq] == ing_voq_upd_head_sched)
@@ -390,6 +416,7 @@ bind rsf_ing rsf_ing_sva u_ing_sva (
     .flush_owed_sum        (flush_owed_sum),
     .cells_bus             (u_voq.cells_bus),
     .busy                  (u_voq.busy),
+    .flushing              (u_voq.flushing),
     .s1_valid              (u_voq.s1_valid),
     .s1_kind               (u_voq.s1_kind),
     .s1_voq                (u_voq.s1_voq),

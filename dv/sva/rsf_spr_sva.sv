@@ -210,8 +210,10 @@ module rsf_spr_sva (
   a_ctl_ready_valid :
   assert property (spr_ctl_ready |-> crd_ctl_valid);
 
+  // A disable withdraws the request, and nothing is sent while disabled
   a_ctl_held :
-  assert property (crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(crd_ctl_peer));
+  assert property (disable iff (!rst_n || !csr_enable)
+      crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(crd_ctl_peer));
 
   a_ctl_masks :
   assert property (spr_ctl_ready && load_any |->

@@ -180,13 +180,16 @@ module rsf_crd_src_out (
   assign crd_voq_elig = elig_q;
 
   // An unsynced flow asks for nothing until its packet in progress is out.
+  // The packet end passes next_seq only by a fresh head packet that is
+  // queued, so with no backlog it is next_seq.
   assign s3_lane = {
     s3_serve && (s3_synced || !s3_busy),
     !s3_synced,
     s3_epoch,
     s3_backlog,
     s3_next,
-    s3_next + (s3_fresh ? {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_head_len} : {RSF_SEQ_W{1'b0}})
+    s3_next + ((s3_fresh && (s3_backlog != {RSF_VOQ_CNT_W{1'b0}})) ?
+               {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_head_len} : {RSF_SEQ_W{1'b0}})
   };
 
   rsf_crd_lanes #(

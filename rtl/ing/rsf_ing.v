@@ -352,12 +352,36 @@ module rsf_ing (
       .err        (pop_perr)
   );
 
+  // A disable drops every packet that was started or charged: rsf_spr
+  // forgets them and rsf_crd unsyncs their flows, so their heads are flushed
+  // to the EOP. Pops and go answers of the old life end one cycle after
+  // ENABLE falls and those of the new one start several cycles after it
+  // rises, so the window runs to three cycles after the enable.
+  wire [2:0] enable_q;
+  wire enable_perr;
+  wire drop_busy;
+
+  rsf_preg #(
+      .WIDTH(3)
+  ) u_enable (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({enable_q[1:0], csr_enable}),
+      .q    (enable_q),
+      .err  (enable_perr)
+  );
+
+  assign drop_busy = !(csr_enable & (&enable_q));
+
   // Queues. An uncorrectable next pointer still moves the head, so the rest
   // of that queue is lost and only the ECC2 flag tells.
   wire voq_perr;
   wire flush_perr;
   wire [RSF_VOQ_W-1:0] flush_voq;
   wire [RSF_NUM_VOQ-1:0] voq_busy;
+  wire [RSF_NUM_VOQ-1:0] voq_flushing;
   wire go_granted;
   wire [RSF_VOQ_W-1:0] go_grant_voq;
   wire [RSF_VOQ_W-1:0] look_head_voq;
@@ -401,6 +425,7 @@ module rsf_ing (
       .look_cur_cells (look_cur_cells),
       .go_granted     (go_granted),
       .go_grant_voq   (go_grant_voq),
+      .drop_busy      (drop_busy),
       .upd_valid      (ing_voq_upd_valid),
       .upd_voq        (ing_voq_upd_voq),
       .upd_cells      (ing_voq_upd_cells),
@@ -410,6 +435,7 @@ module rsf_ing (
       .voq_nonempty   (ing_voq_nonempty),
       .voq_sched      (ing_voq_sched),
       .busy           (voq_busy),
+      .flushing       (voq_flushing),
       .table_bad      (table_bad),
       .err            (voq_perr)
   );
@@ -429,6 +455,7 @@ module rsf_ing (
       .voq_nonempty(ing_voq_nonempty),
       .voq_sched   (ing_voq_sched),
       .busy        (voq_busy),
+      .flushing    (voq_flushing),
       .go_granted  (go_granted),
       .go_grant_voq(go_grant_voq),
       .flush_go    (flush_go),
@@ -610,7 +637,7 @@ module rsf_ing (
   // budget. RAM checks go from the raw macro output into a flop.
   assign ing_chk[RSF_CHK_PARITY] = table_bad_q | fsm_perr | init_perr | chain_perr | link_perr
       | voq_perr | flush_perr | rx_perr | pop_perr | owed_perr | flush_owed_perr | evt_perr
-      | link_single_perr | ram_chk_perr;
+      | link_single_perr | ram_chk_perr | enable_perr;
   assign ing_chk[RSF_CHK_FSM] = fsm_bad;
   assign ing_chk[RSF_CHK_TVEC] = 1'b0;
   assign ing_chk[RSF_CHK_RELCMP] = 1'b0;

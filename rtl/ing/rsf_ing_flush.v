@@ -1,8 +1,10 @@
 // Flush walk of the ingress queues. A queue of a removed destination is
 // flushed whole, a queue of a lost peer only while its head is a credit
 // packet, and a head that is busy or waits for its go is never stepped. A
-// round-robin arbiter picks the next queue, and the pick is registered and
-// checked again against the current flags in the cycle of the step.
+// flushing head is stepped to its EOP whatever the destination's state is
+// now, so the walk takes whole packets. A round-robin arbiter picks the next
+// queue, and the pick is registered and checked again against the current
+// flags in the cycle of the step.
 module rsf_ing_flush (
     clk,
     rst_n,
@@ -18,6 +20,7 @@ module rsf_ing_flush (
     voq_nonempty,
     voq_sched,
     busy,
+    flushing,
     go_granted,
     go_grant_voq,
     flush_go,
@@ -46,6 +49,7 @@ module rsf_ing_flush (
   input wire [RSF_NUM_VOQ-1:0] voq_nonempty;
   input wire [RSF_NUM_VOQ-1:0] voq_sched;
   input wire [RSF_NUM_VOQ-1:0] busy;
+  input wire [RSF_NUM_VOQ-1:0] flushing;
 
   output wire go_granted;
   output wire [RSF_VOQ_W-1:0] go_grant_voq;
@@ -122,7 +126,7 @@ module rsf_ing_flush (
 
       assign pending = go_q[GoValid] & (go_q[GoVoqLo+:RSF_VOQ_W] == v);
       assign flush_req[v] = voq_nonempty[v] & !busy[v] & !pending
-          & (removed_q[Dest] | (lost_q[Dest] & !voq_sched[v]));
+          & (flushing[v] | removed_q[Dest] | (lost_q[Dest] & !voq_sched[v]));
     end
   endgenerate
 

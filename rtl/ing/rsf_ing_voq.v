@@ -40,6 +40,7 @@ module rsf_ing_voq (
     look_cur_cells,
     go_granted,
     go_grant_voq,
+    drop_busy,
     upd_valid,
     upd_voq,
     upd_cells,
@@ -49,6 +50,7 @@ module rsf_ing_voq (
     voq_nonempty,
     voq_sched,
     busy,
+    flushing,
     table_bad,
     err
 );
@@ -138,6 +140,7 @@ module rsf_ing_voq (
 
   input wire go_granted;
   input wire [RSF_VOQ_W-1:0] go_grant_voq;
+  input wire drop_busy;
 
   output wire upd_valid;
   output wire [RSF_VOQ_W-1:0] upd_voq;
@@ -148,6 +151,7 @@ module rsf_ing_voq (
   output wire [RSF_NUM_VOQ-1:0] voq_nonempty;
   output wire [RSF_NUM_VOQ-1:0] voq_sched;
   output wire [RSF_NUM_VOQ-1:0] busy;
+  output wire [RSF_NUM_VOQ-1:0] flushing;
   output wire table_bad;
   output wire err;
 
@@ -421,6 +425,16 @@ module rsf_ing_voq (
     end
   end
 
+  // A head packet that the flush walk has begun, or that a disable took from
+  // its go, is flushed to its EOP. It is no longer a head packet to send, so
+  // the update shows no head and leaves its cells out.
+  wire s1_flushing;
+  wire flush_after;
+
+  assign s1_flushing = flushing[s1_voq];
+  assign flush_after = s1_step ? (s1_flush | s1_flushing) & !s1_eop & !last_cell
+                               : s1_flushing & !s1_q[S1Empty];
+
   // Cells the update leaves out, counted from the old word so that the link
   // word of a new head packet stays off this path. A new head has not started.
   assign head_unsent = len - {1'b0, pos};
@@ -428,7 +442,7 @@ module rsf_ing_voq (
   always @* begin
     if (s1_step) begin
       held = s1_eop ? {{(RSF_SIZE_W - 1) {1'b0}}, 1'b1} : head_unsent;
-    end else if (s1_q[S1Empty] || pos == {PosW{1'b0}}) begin
+    end else if (s1_q[S1Empty] || (pos == {PosW{1'b0}} && !s1_flushing)) begin
       held = {RSF_SIZE_W{1'b0}};
     end else begin
       held = head_unsent;
@@ -467,8 +481,8 @@ module rsf_ing_voq (
     upd_d[UpdValid] = s1_valid;
     upd_d[UpdVoqLo+:RSF_VOQ_W] = s1_voq;
     upd_d[UpdCellsLo+:RSF_VOQ_CNT_W] = cells_old - {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, held};
-    upd_d[UpdLenLo+:RSF_SIZE_W] = tab_new[TabLenLo+:RSF_SIZE_W];
-    upd_d[UpdSched] = tab_new[TabSched];
+    upd_d[UpdLenLo+:RSF_SIZE_W] = flush_after ? {RSF_SIZE_W{1'b0}} : tab_new[TabLenLo+:RSF_SIZE_W];
+    upd_d[UpdSched] = tab_new[TabSched] & !flush_after;
     upd_d[UpdNew] = head_new;
   end
 
@@ -493,25 +507,38 @@ module rsf_ing_voq (
 
   // Summary flags, one register per queue to keep a wide parity tree off
   // stage 1. A head is busy from its go, or its first pop, to the pop of its
-  // last cell, and a busy head is never flushed.
+  // last cell, and a busy head is never flushed. A head is flushing from the
+  // first flush step of a packet that is not its EOP to the step of its EOP,
+  // and the walk takes it whatever the destination's state is then. While
+  // drop_busy is high, a busy head turns into a flushing one in a cycle with
+  // no pop or write of its own in the pipeline, so every update shows the
+  // state its write left.
   wire [RSF_NUM_VOQ-1:0] sum_perr;
 
   generate
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_sum
       wire write;
-      reg [2:0] sum_d;
-      wire [2:0] sum_q;
+      wire popping;
+      reg [3:0] sum_d;
+      wire [3:0] sum_q;
 
       assign write = s1_valid & (s1_voq == v);
+      assign popping = (pop_valid & (pop_voq == v)) | write;
 
       always @* begin
         sum_d = sum_q;
         if (write) begin
           sum_d[0] = !last_cell;
-          sum_d[1] = !last_cell & tab_new[TabSched];
+          sum_d[1] = !last_cell & tab_new[TabSched] & !flush_after;
+          sum_d[3] = flush_after;
         end
         if (write && s1_kind == KindPop) begin
           sum_d[2] = !s1_eop;
+        end
+        if (drop_busy && sum_q[2] && !popping) begin
+          sum_d[1] = 1'b0;
+          sum_d[2] = 1'b0;
+          sum_d[3] = 1'b1;
         end
         if (go_granted && go_grant_voq == v) begin
           sum_d[2] = 1'b1;
@@ -519,7 +546,7 @@ module rsf_ing_voq (
       end
 
       rsf_preg #(
-          .WIDTH(3)
+          .WIDTH(4)
       ) u_summary (
           .clk  (clk),
           .rst_n(rst_n),
@@ -533,6 +560,7 @@ module rsf_ing_voq (
       assign voq_nonempty[v] = sum_q[0];
       assign voq_sched[v] = sum_q[1];
       assign busy[v] = sum_q[2];
+      assign flushing[v] = sum_q[3];
     end
   endgenerate
 
