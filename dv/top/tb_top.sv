@@ -48,6 +48,7 @@ module tb_top;
   tb_top_sched_plane_down u_top_sched_plane_down ();
   tb_rob_late_double u_rob_late_double ();
   tb_spr_credit_restart_sweep u_spr_credit_restart_sweep ();
+  tb_top_ing_disable_mid_packet u_top_ing_disable_mid_packet ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -96,6 +97,7 @@ module tb_top;
     known |= (chosen == "top_sched_plane_down");
     known |= (chosen == "rob_late_double");
     known |= (chosen == "spr_credit_restart_sweep");
+    known |= (chosen == "top_ing_disable_mid_packet");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
