@@ -127,7 +127,8 @@ Packet start (rsf_spr to rsf_crd)
    before its first cell leaves. rsf_spr has one request outstanding at a
    time and numbers the cells ``crd_go_seq`` upward. A cell with an
    uncorrectable error is not sent but still uses its number. The hint
-   ``crd_voq_elig`` holds one bit per VOQ.
+   ``crd_voq_elig`` holds one bit per VOQ, and ``crd_voq_more`` marks each
+   VOQ whose charged packet has not ended while cells are queued behind it.
 
 Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
@@ -871,6 +872,21 @@ Credit packets
    destination's receive mask, and its number is ``crd_go_seq`` plus its
    index in the packet.
 
+   The VOQ in progress cannot be charged for its next packet, because rsf_crd
+   learns that packet's length only from the VOQ update of the current
+   packet's last pop, and gives a go only to a head that is fresh since the
+   last one. Left alone, the BE picker would then fill every such gap of a GC
+   VOQ with a whole BE packet, and one GC VOQ against one BE VOQ would get
+   half the link. So the BE picker is held while any GC VOQ has
+   ``crd_voq_more`` set, which rsf_crd keeps for a VOQ from the write of its
+   go until the update that shows the packet's end, while the VOQ holds
+   cells behind the packet. The update that clears the mark also gives the
+   new head's eligible hint, and the hold is registered with the candidates,
+   so the GC VOQ is judged before any BE VOQ can take the slot. A granted GC
+   go also sets the hold for one cycle until the mark shows. If the new head
+   has no credit, the BE packet starts once the update is through. Other GC
+   VOQs are not held, so two busy GC VOQs still alternate with no gap.
+
 Scheduled cells
    The calendar entry of the plane (``cal_entry``) names the VOQ. The
    summaries ``ing_voq_sched`` and ``ing_voq_nonempty`` lag a pop by a few
@@ -1386,14 +1402,14 @@ Credit unit
 
 rsf_crd keeps the state of both roles in small tables, one word per flow on
 the source side and one per window on the destination side, and serves each
-side with its own pipeline that handles one entry per cycle. Only a bit or
-two per entry live in flops, where an arbiter or a hint output needs them for
-every entry at once: the eligible hint and the fresh-head bit of each VOQ,
-and for each window whether it sits in the scheduler's active list or waits
-for a sync retry. The message block sits between the two pipelines and
-rsf_spr. It queues the lanes of received control cells for both pipelines
-and builds outgoing cells from two lane tables that the pipelines keep up to
-date.
+side with its own pipeline that handles one entry per cycle. Only a few
+bits per entry live in flops, where an arbiter or a hint output needs them for
+every entry at once: the eligible hint, the more-behind mark and the
+fresh-head bit of each VOQ, and for each window whether it sits in the
+scheduler's active list or waits for a sync retry. The message block sits
+between the two pipelines and rsf_spr. It queues the lanes of received
+control cells for both pipelines and builds outgoing cells from two lane
+tables that the pipelines keep up to date.
 
 Tables
 ~~~~~~
@@ -1478,10 +1494,10 @@ check, word register, forwarding and write-back) are ``rsf_crd_table`` in
 both pipelines, with the window word split over two RAMs on the destination
 side, and each lane table is an ``rsf_crd_lanes``. Each pipeline has its own
 arbiter (``rsf_crd_src_arb``, ``rsf_crd_dst_arb``). On the source side the
-eligible hint, the stuck marks and the request lanes of the written word are
-in ``rsf_crd_src_out``. On the destination side the window word's fields,
-the rules that change it and the window update and grant lane taken from
-the written word are in ``rsf_crd_dst_word``.
+eligible hint, the more-behind mark, the stuck marks and the request lanes
+of the written word are in ``rsf_crd_src_out``. On the destination side the
+window word's fields, the rules that change it and the window update and
+grant lane taken from the written word are in ``rsf_crd_dst_word``.
 
 The go charges the whole packet, so ``next_seq`` in the flow word is
 already the packet end while its cells are still being sent. The flow word

@@ -751,8 +751,12 @@ go before BE VOQs, and round robin applies within each class of service. The
 packet's cells then take whichever slot of an allowed plane starts next, in
 sequence order, so a 6-cell packet on four planes is usually spread over
 planes 0, 1, 2, 3, 0, 1. One packet is sent at a time, and the next one is
-charged while it is sent. A packet whose destination can no longer be reached
-waits until a plane comes back.
+charged while it is sent, unless it comes from the same VOQ. A VOQ's next
+packet can only be charged after the last cell of its current one has left,
+so a VOQ that sends alone leaves a few slots empty between its packets. While
+a GC VOQ has a charged packet that is not finished and more cells queued
+behind it, no BE packet is charged. A packet whose destination can no longer
+be reached waits until a plane comes back.
 
 A calendar entry with its valid bit set names a destination and class. When
 the endpoint is locked and past its quiet period, and the head packet of that

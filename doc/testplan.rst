@@ -349,6 +349,13 @@ Traffic and throughput
    * - Three sources send every class into one destination with no drop,
        and the run prints the rate into it.
      - ``top_incast``
+   * - A source queues 12 packets of 513 to 2,048 bytes in one GC and one
+       BE class for one destination, BE first, while grants from there are
+       dropped, and then again in both GC and both BE classes. Once grants
+       pass, no BE packet starts while a GC flow has held the credit for its
+       next packet for 320 cycles, longer than one whole packet and the go
+       round trip. The run prints the order in which the classes left.
+     - ``top_spr_gc_first``
    * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
        ``tkeep`` or with an invalid destination are dropped whole and counted
        in drop counter order.

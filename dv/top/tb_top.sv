@@ -46,6 +46,7 @@ module tb_top;
   tb_top_plane_oneway_sched_keepalive u_top_plane_oneway_sched_keepalive ();
   tb_top_plane_rx_filter u_top_plane_rx_filter ();
   tb_top_sched_plane_down u_top_sched_plane_down ();
+  tb_top_spr_gc_first u_top_spr_gc_first ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -92,6 +93,7 @@ module tb_top;
     known |= (chosen == "top_plane_oneway_sched_keepalive");
     known |= (chosen == "top_plane_rx_filter");
     known |= (chosen == "top_sched_plane_down");
+    known |= (chosen == "top_spr_gc_first");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

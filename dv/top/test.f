@@ -41,5 +41,6 @@ dv/top/top_plane_link_credit_restart/tb_top_plane_link_credit_restart.sv
 dv/top/top_plane_oneway_sched_keepalive/tb_top_plane_oneway_sched_keepalive.sv
 dv/top/top_plane_rx_filter/tb_top_plane_rx_filter.sv
 dv/top/top_sched_plane_down/tb_top_sched_plane_down.sv
+dv/top/top_spr_gc_first/tb_top_spr_gc_first.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv

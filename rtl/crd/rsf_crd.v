@@ -33,6 +33,7 @@ module rsf_crd (
     crd_go_seq,
     crd_go_len,
     crd_voq_elig,
+    crd_voq_more,
     spr_ctl_ready,
     spr_ctl_rx_valid,
     spr_ctl_rx_src,
@@ -114,6 +115,7 @@ module rsf_crd (
   output wire [RSF_SEQ_W-1:0] crd_go_seq;
   output wire [RSF_SIZE_W-1:0] crd_go_len;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
   input wire spr_ctl_ready;
   input wire spr_ctl_rx_valid;
   input wire [RSF_EP_W-1:0] spr_ctl_rx_src;
@@ -321,6 +323,7 @@ module rsf_crd (
       .crd_go_seq            (crd_go_seq),
       .crd_go_len            (crd_go_len),
       .crd_voq_elig          (crd_voq_elig),
+      .crd_voq_more          (crd_voq_more),
       .lane_valid            (src_lane_valid),
       .lane_peer             (lane_peer),
       .lane_bits             (src_lane_bits),

@@ -28,6 +28,7 @@ module rsf_crd_src (
     crd_go_seq,
     crd_go_len,
     crd_voq_elig,
+    crd_voq_more,
     lane_valid,
     lane_peer,
     lane_bits,
@@ -104,6 +105,7 @@ module rsf_crd_src (
   output wire [RSF_SEQ_W-1:0] crd_go_seq;
   output wire [RSF_SIZE_W-1:0] crd_go_len;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
   input wire lane_valid;
   input wire [RSF_EP_W-1:0] lane_peer;
   input wire [RSF_NUM_CLASSES*GntW-1:0] lane_bits;
@@ -517,6 +519,7 @@ module rsf_crd_src (
       .s3_head_sched   (s3_head_sched),
       .s3_busy         (s3_busy),
       .crd_voq_elig    (crd_voq_elig),
+      .crd_voq_more    (crd_voq_more),
       .tx_rd_en        (tx_rd_en),
       .tx_rd_addr      (tx_rd_addr),
       .tx_rd_data      (tx_rd_data),

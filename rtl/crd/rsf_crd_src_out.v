@@ -1,6 +1,7 @@
 // Write-back side of the source pipeline. From each flow word written in s3
-// we derive the eligible hint of its VOQ, the request lane that the message
-// block sends, and a trigger when the head packet has just become stuck.
+// we derive the eligible hint of its VOQ and whether a charged packet of it
+// has more cells behind, the request lane that the message block sends, and a
+// trigger when the head packet has just become stuck.
 module rsf_crd_src_out (
     clk,
     rst_n,
@@ -24,6 +25,7 @@ module rsf_crd_src_out (
     s3_head_sched,
     s3_busy,
     crd_voq_elig,
+    crd_voq_more,
     tx_rd_en,
     tx_rd_addr,
     tx_rd_data,
@@ -65,6 +67,7 @@ module rsf_crd_src_out (
   input wire s3_head_sched;
   input wire s3_busy;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
   input wire tx_rd_en;
   input wire [RSF_VOQ_W-1:0] tx_rd_addr;
   output wire [ReqW-1:0] tx_rd_data;
@@ -83,6 +86,8 @@ module rsf_crd_src_out (
   wire [       ReqW-1:0] s3_lane;
   wire [RSF_NUM_VOQ-1:0] elig_q;
   wire [RSF_NUM_VOQ-1:0] elig_d;
+  wire [RSF_NUM_VOQ-1:0] more_q;
+  wire [RSF_NUM_VOQ-1:0] more_d;
   wire                   s3_stall;
   wire                   s3_stuck;
   wire                   s3_stuck_lost;
@@ -161,23 +166,29 @@ module rsf_crd_src_out (
            (s3_head_len != {RSF_SIZE_W{1'b0}}) && s3_covers &&
            ing_voq_nonempty[v] && !voq_removed[v]) :
           (elig_q[v] && run && ing_voq_nonempty[v] && !voq_removed[v]);
+
+      // Until the packet's first pop the backlog still counts the packet
+      // itself, so the flag can be set with nothing behind it for a while.
+      assign more_d[v] = (s3_valid && (s3_idx == v[RSF_VOQ_W-1:0])) ?
+          (run && s3_busy && (s3_backlog != {RSF_VOQ_CNT_W{1'b0}})) : (more_q[v] && run);
     end
   endgenerate
 
   rsf_preg #(
-      .WIDTH(RSF_NUM_VOQ)
+      .WIDTH(2 * RSF_NUM_VOQ)
   ) u_elig (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (elig_d),
-      .q    (elig_q),
+      .d    ({more_d, elig_d}),
+      .q    ({more_q, elig_q}),
       .err  (parity_elig_err)
   );
 
 
   assign crd_voq_elig = elig_q;
+  assign crd_voq_more = more_q;
 
   // An unsynced flow asks for nothing until its packet in progress is out.
   assign s3_lane = {

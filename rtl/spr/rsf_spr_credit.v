@@ -1,7 +1,10 @@
 // Credit packets for the slot selector. We ask rsf_crd for a go on one VOQ
 // at a time, keep the packet in progress and one more packet that rsf_crd
 // has already charged, and number the cells from the sequence number of the
-// go. The selector tells us when it sends the next cell.
+// go. The selector tells us when it sends the next cell. A VOQ can only be
+// charged for its next packet once the last cell of its current one has been
+// popped, so BE VOQs get no go while a GC VOQ has a charged packet with more
+// cells queued behind it.
 module rsf_spr_credit (
     input  wire        clk,
     input  wire        rst_n,
@@ -13,6 +16,7 @@ module rsf_spr_credit (
     input  wire [63:0] ing_voq_sched,
     input  wire [63:0] mode_wait,
     input  wire [63:0] crd_voq_elig,
+    input  wire [63:0] crd_voq_more,
     input  wire        crd_go_done,
     input  wire        crd_go_ok,
     input  wire [11:0] crd_go_seq,
@@ -63,6 +67,8 @@ module rsf_spr_credit (
   wire    [  RSF_VOQ_W-1:0] be_idx;
   wire                      gc_any;
   wire                      be_any;
+  wire                      gc_hold_d;
+  wire                      gc_hold_q;
   wire                      go_issue;
   wire                      go_valid_q;
   wire                      go_busy_q;
@@ -89,15 +95,20 @@ module rsf_spr_credit (
   // go, since the go charges the packet and commits us to sending it.
   assign candidate = crd_voq_elig & ing_voq_nonempty & ~ing_voq_sched & ~mode_wait & dest_reachable;
 
+  // The hold is registered with the candidates, so a GC VOQ whose next head
+  // has just been judged is seen in the same cycle as the end of its hold. A
+  // granted GC go holds at once, because rsf_crd shows it a cycle later.
+  assign gc_hold_d = (|(crd_voq_more & gc_voq)) || (go_granted && gc_voq[go_voq_q]);
+
   rsf_preg #(
-      .WIDTH(2 * RSF_NUM_VOQ)
+      .WIDTH(2 * RSF_NUM_VOQ + 1)
   ) u_candidate (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({candidate & gc_voq, candidate & ~gc_voq}),
-      .q    ({candidate_gc_q, candidate_be_q}),
+      .d    ({candidate & gc_voq, candidate & ~gc_voq, gc_hold_d}),
+      .q    ({candidate_gc_q, candidate_be_q, gc_hold_q}),
       .err  (err_vec[6])
   );
 
@@ -125,7 +136,7 @@ module rsf_spr_credit (
 
   // One go outstanding, and only while no granted packet is waiting
   assign go_issue = csr_enable && !sm_kill && !crd_quiet && !go_busy_q && !next_valid_q &&
-                    (gc_any || be_any);
+                    (gc_any || (be_any && !gc_hold_q));
   assign go_busy_d = csr_enable && (go_issue || (go_busy_q && !crd_go_done));
 
   rsf_preg #(

@@ -162,6 +162,7 @@ module rsf_top (
   wire [                     RSF_SEQ_W-1:0] crd_go_seq;
   wire [                    RSF_SIZE_W-1:0] crd_go_len;
   wire [                   RSF_NUM_VOQ-1:0] crd_voq_elig;
+  wire [                   RSF_NUM_VOQ-1:0] crd_voq_more;
   wire                                      crd_quiet;
   wire                                      crd_ctl_valid;
   wire [                      RSF_EP_W-1:0] crd_ctl_peer;
@@ -340,6 +341,7 @@ module rsf_top (
       .crd_go_seq          (crd_go_seq),
       .crd_go_len          (crd_go_len),
       .crd_voq_elig        (crd_voq_elig),
+      .crd_voq_more        (crd_voq_more),
       .crd_quiet           (crd_quiet),
       .crd_peer_upd_valid  (crd_peer_upd_valid),
       .crd_peer_upd_peer   (crd_peer_upd_peer),
@@ -419,6 +421,7 @@ module rsf_top (
       .crd_go_seq            (crd_go_seq),
       .crd_go_len            (crd_go_len),
       .crd_voq_elig          (crd_voq_elig),
+      .crd_voq_more          (crd_voq_more),
       .crd_quiet             (crd_quiet),
       .crd_ctl_valid         (crd_ctl_valid),
       .crd_ctl_peer          (crd_ctl_peer),

@@ -31,6 +31,7 @@ module crd_harness (
       .crd_go_seq            (bus.crd_go_seq),
       .crd_go_len            (bus.crd_go_len),
       .crd_voq_elig          (bus.crd_voq_elig),
+      .crd_voq_more          (bus.crd_voq_more),
       .spr_ctl_ready         (bus.spr_ctl_ready),
       .spr_ctl_rx_valid      (bus.spr_ctl_rx_valid),
       .spr_ctl_rx_src        (bus.spr_ctl_rx_src),

@@ -58,6 +58,7 @@ interface crd_if (
   logic [ 11:0] crd_go_seq;
   logic [  5:0] crd_go_len;
   logic [ 63:0] crd_voq_elig;
+  logic [ 63:0] crd_voq_more;
   logic         crd_quiet;
   logic         crd_ctl_valid;
   logic [  3:0] crd_ctl_peer;

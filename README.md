@@ -99,7 +99,7 @@ on the final RTL described below the known issues.
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the protocol as it stands | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed) | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,093 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,158 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of the previous release | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 194,988 cells and 36,332 flip-flops. rsf_spr 39,839, rsf_rob 39,608, rsf_ing 36,219, rsf_crd 30,438, rsf_rsm 29,157, rsf_csr 16,070, rsf_cal 3,241, rsf_sm 412. Every unit is within its limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of the previous release (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
@@ -174,6 +174,16 @@ there without failing it.
   the same stream. While a class is scheduled, a flow that still has a credit
   packet asks for credit for every queued cell, so the destination can grant
   up to the window bound until idle reclaim takes it back.
+- A VOQ is charged for its next packet only once the last cell of its
+  current one has been popped, because rsf_crd learns that packet's length
+  from the VOQ update of that pop. A VOQ that sends alone therefore leaves a
+  few slots empty between its packets. To keep GC ahead of BE, a GC VOQ with
+  cells behind its charged packet holds every BE go until that update, so
+  with one GC VOQ against BE traffic those slots now stay empty instead of
+  carrying a BE packet. A full mend needs rsf_ing to report the length of the
+  packet behind the head, which only the link word of the head packet's last
+  cell holds. This rule is not yet simulated: `top_spr_gc_first`, which
+  checks it, has not been run, and the simulation figures above predate it.
 - The receive filter also drops a keepalive whose destination or plane index
   is wrong, as `RX_MISROUTE`. The interface specification only names the
   source check, so it should state both.
