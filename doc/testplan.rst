@@ -324,6 +324,12 @@ expected values computed in the testbench.
    * - ``PEER_EN`` reset value, single peers set and cleared, partial strobes
        refused, and writes to every other register leave it unchanged.
      - ``csr_peer_enable``
+   * - The go picker alone, against hints driven as rsf_crd times them. A
+       BE VOQ gets no go while a GC VOQ is marked with cells behind its
+       charged packet, also after that packet's last cell. The GC VOQ wins
+       when its mark clears with its hint set in the same cycle, and a GC
+       packet with nothing behind lets the BE packet be charged behind it.
+     - ``spr_gc_hold``
 
 Traffic and throughput
 ======================
