@@ -182,8 +182,9 @@ there without failing it.
   with one GC VOQ against BE traffic those slots now stay empty instead of
   carrying a BE packet. A full mend needs rsf_ing to report the length of the
   packet behind the head, which only the link word of the head packet's last
-  cell holds. This rule is not yet simulated: `top_spr_gc_first`, which
-  checks it, has not been run, and the simulation figures above predate it.
+  cell holds. Only the unit test `spr_gc_hold` has run on this rule.
+  `top_spr_gc_first`, which checks it at the top level, has not been run,
+  and the simulation figures above predate it.
 - The receive filter also drops a keepalive whose destination or plane index
   is wrong, as `RX_MISROUTE`. The interface specification only names the
   source check, so it should state both.
