@@ -333,6 +333,12 @@ expected values computed in the testbench.
    * - ``PEER_EN`` reset value, single peers set and cleared, partial strobes
        refused, and writes to every other register leave it unchanged.
      - ``csr_peer_enable``
+   * - The go picker alone, against hints driven as rsf_crd times them. A
+       BE VOQ gets no go while a GC VOQ is marked with cells behind its
+       charged packet, also after that packet's last cell. The GC VOQ wins
+       when its mark clears with its hint set in the same cycle, and a GC
+       packet with nothing behind lets the BE packet be charged behind it.
+     - ``spr_gc_hold``
 
 Traffic and throughput
 ======================
@@ -358,6 +364,13 @@ Traffic and throughput
    * - Three sources send every class into one destination with no drop,
        and the run prints the rate into it.
      - ``top_incast``
+   * - A source queues 12 packets of 513 to 2,048 bytes in one GC and one
+       BE class for one destination, BE first, while grants from there are
+       dropped, and then again in both GC and both BE classes. Once grants
+       pass, no BE packet starts while a GC flow has held the credit for its
+       next packet for 320 cycles, longer than one whole packet and the go
+       round trip. The run prints the order in which the classes left.
+     - ``top_spr_gc_first``
    * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
        ``tkeep`` or with an invalid destination are dropped whole and counted
        in drop counter order.

@@ -49,6 +49,7 @@ module tb_top;
   tb_rob_late_double u_rob_late_double ();
   tb_spr_credit_restart_sweep u_spr_credit_restart_sweep ();
   tb_top_ing_disable_mid_packet u_top_ing_disable_mid_packet ();
+  tb_top_spr_gc_first u_top_spr_gc_first ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -98,6 +99,7 @@ module tb_top;
     known |= (chosen == "rob_late_double");
     known |= (chosen == "spr_credit_restart_sweep");
     known |= (chosen == "top_ing_disable_mid_packet");
+    known |= (chosen == "top_spr_gc_first");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -44,5 +44,6 @@ dv/top/top_sched_plane_down/tb_top_sched_plane_down.sv
 dv/top/rob_late_double/tb_rob_late_double.sv
 dv/top/spr_credit_restart_sweep/tb_spr_credit_restart_sweep.sv
 dv/top/top_ing_disable_mid_packet/tb_top_ing_disable_mid_packet.sv
+dv/top/top_spr_gc_first/tb_top_spr_gc_first.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
