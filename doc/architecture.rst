@@ -132,9 +132,10 @@ Packet start (rsf_spr to rsf_crd)
 Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
    it (``crd_ctl_valid``, ``crd_ctl_peer``, ``crd_ctl_plane_mask``,
-   ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr writes its receive mask
-   and transmit mask into the endpoint lane, adds the header, the per-peer
-   control sequence number and the CRC-16. On receive, rsf_spr checks the
+   ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr writes its receive,
+   transmit and up masks into the endpoint lane, adds the header, the
+   per-peer control sequence number and the CRC-16. Close cells are built
+   in rsf_spr alone. On receive, rsf_spr checks the
    CRC-16 and passes the payload with source, plane, stamp and control
    sequence number to rsf_crd (``spr_ctl_rx_*``), which discards stale ones.
    A change of the receive or transmit mask queues a control cell to every
@@ -186,9 +187,11 @@ Received cells (rsf_spr to rsf_rob)
    plane, header and payload, in the order each plane delivered them.
    ``rob_rx_ready`` comes from flops and is high only while the input stage
    of rsf_rob is empty, so rsf_rob takes a cell at most every second cycle.
-   For every control cell passed to rsf_crd, rsf_spr also sends
-   ``spr_stamp_valid``, ``spr_stamp_src``, ``spr_stamp_plane`` and
-   ``spr_stamp_ts`` to rsf_rob, in its plane's order with the data cells.
+   For every control cell passed to rsf_crd, and for every close cell,
+   rsf_spr also sends ``spr_stamp_valid``, ``spr_stamp_src``,
+   ``spr_stamp_plane``, ``spr_stamp_ts``, ``spr_stamp_close`` and
+   ``spr_stamp_up_mask`` to rsf_rob, in its plane's order with the data
+   cells. A close cell goes nowhere else.
    rsf_rob keeps, for each (source, plane), the newest stamp it has taken in,
    updated at the pipeline stage that makes a cell present, so a gap is
    never decided while the cell that fills it is still in flight inside the
@@ -602,34 +605,52 @@ Loss by plane order
 ~~~~~~~~~~~~~~~~~~~
 
 ``rsf_rob_loss`` keeps the newest stamp taken in from each (source, plane),
-from data cells when they pass S3 (credit and scheduled cells, accepted or
-dropped) and from ``spr_stamp_*``. The stamps are kept in four tables, one per
-plane and one word per source, each a ``rsf_rob_tab`` with SECDED on a 64 x 32
-two-port macro, so the stamps take no flip-flops. A control stamp that meets a
-data cell's stamp in the same cycle waits in a four-entry queue. A control
-stamp can be taken in before an earlier data cell of its plane has passed S3,
-but that cell then sits in the input stage, and no window skips while a cell
-of its own sits there, so the early stamp never decides a gap the cell would
-fill. Each source also has the transmit mask it last announced
-(``crd_peer_upd_*``, all ones after reset).
+from credit cells when they pass S3 (accepted or dropped) and from
+``spr_stamp_*``. These are all send-time stamps. Scheduled cells carry the
+calendar timebase, which a late pulse or a load can step back, so they stay
+out of the tables, because a cell stamped just before a backward step would
+otherwise look newer than one stamped just after it. The stamps are kept in
+four tables, one per plane and one word per source, each a ``rsf_rob_tab``
+with SECDED on a 64 x 32 two-port macro, so the stamps take no flip-flops. A
+control stamp that meets a data cell's stamp in the same cycle waits in a
+four-entry queue. A control stamp can be taken in before an earlier data cell
+of its plane has passed S3, but that cell then sits in the input stage, and
+no window skips while a cell of its own sits there, so the early stamp never
+decides a gap the cell would fill.
+
+Each source also has the transmit mask it last announced
+(``crd_peer_upd_*``, all ones after reset) and a drain mask, both in one
+parity register per source. A plane that leaves the transmit mask while the
+source's ``up_mask`` shows it up is set in the drain mask, and it stays there
+until the source's close cell arrives on it, the source announces it back or
+down, or ``spr_plane_up`` drops it. rsf_crd reports an accepted control cell
+exactly one cycle after rsf_spr passes its stamp, so we hold the stamp
+path's up mask and close flag for one cycle and apply both in the order the
+cells arrived. Should the two ever fail to pair, the up mask is taken as all
+ones, which only keeps a plane draining longer. For example, when plane 3
+(200 cycles) leaves the mask of endpoint 1, the control cell that says so
+reaches us on plane 0 after 20 cycles. Plane 3 then drains, so the windows
+of endpoint 1 keep waiting for it, and the close cell that endpoint 1 sent
+on plane 3 behind its last data cells ends the wait about 180 cycles later.
 
 A scan step of a window with a gap asks whether every plane that carries the
-source's traffic (up in ``spr_plane_up`` and set in the source's mask) has
-delivered a stamp after the window's bound. The bound is the stamp in ``bmin``
-if it is known, and otherwise ``bmax``. The question is asked in the cycle
-after S2, from registers. It reads the source's word of the four tables, and
-the answer comes two cycles later from the corrected words. A yes comes back
-as a skip request for that window and ``expected``, which the pipeline takes
-before releases and scans. A stamp written while the question waits is not
-seen, which can only delay a skip. A skip request that finds a cell of its
-window in the input stage is asked for again, because that cell is decided
-first and may fill the gap. The skip request checks again that the gap is
-still there, then skips to the next present cell. Keeping the stamp compares
-out of S2 shortens its longest path. The stamps are compared modulo 2^24 with
-the half-range rule through four ``rsf_tsadd_chk``. For example, with cells
-100 to 111 sprayed round robin and 102 lost on plane 2, cell 103 sets
-``bmin``, and as soon as planes 0, 1, 2 and 3 have each delivered anything
-from that source stamped after 103, the scan of that window skips 102.
+source's traffic (up in ``spr_plane_up`` and set in the source's transmit or
+drain mask) has delivered a stamp after the window's bound. The bound is the
+stamp in ``bmin`` if it is known, and otherwise ``bmax``. The question is
+asked in the cycle after S2, from registers. It reads the source's word of
+the four tables, and the answer comes two cycles later from the corrected
+words. A yes comes back as a skip request for that window and ``expected``,
+which the pipeline takes before releases and scans. A stamp written while
+the question waits is not seen, which can only delay a skip. A skip request
+that finds a cell of its window in the input stage is asked for again,
+because that cell is decided first and may fill the gap. The skip request
+checks again that the gap is still there, then skips to the next present
+cell. Keeping the stamp compares out of S2 shortens its longest path. The
+stamps are compared modulo 2^24 with the half-range rule through four
+``rsf_tsadd_chk``. For example, with cells 100 to 111 sprayed round robin
+and 102 lost on plane 2, cell 103 sets ``bmin``, and as soon as planes 0, 1,
+2 and 3 have each delivered anything from that source stamped after 103, the
+scan of that window skips 102.
 
 ``bmin`` is taken from an arriving cell when it is below the current one and
 is dropped when that cell is released. For a second gap whose cells above it
@@ -886,14 +907,28 @@ Scheduled cells
    written back in the pop cycle. Scheduled pops are at least four cycles
    apart, so the table needs no forwarding.
 
+Close cells
+   ``rsf_spr_close`` holds one owed bit per (plane, peer). When
+   ``csr_plane_mask`` takes out a plane that is up, the bits of every enabled
+   peer are set for it, and they are cleared when the plane goes down, comes
+   back into the active mask, or the endpoint is disabled or quiet. In the
+   preparation cycle of a plane that is up and not active, the lowest owed
+   peer is registered, and the decision sends its close cell unless an
+   urgent keepalive takes the slot. The cell travels down the pipeline as a
+   control cell with a close flag, so it neither takes crd's control cell
+   nor counts a control sequence number, and its bit is cleared at the load.
+
 Transmitter
    The payload goes into a 544-bit shift register that shifts in every cycle,
    so it needs no hold multiplexer, and its spare bottom word covers the
-   cycle of beat 1. Every beat is registered before the pins. Beat 0 therefore
-   carries the stamp's high byte predicted one cycle ahead (``cal_time[23:16]``
-   plus the carry out of bits 15:0), and beat 1 takes ``cal_time[15:0]`` and
-   the CRC-8 in the cycle beat 0 is on the wire. The prediction holds because
-   no cell is loaded in the cycle the timebase jumps. ``tx_free`` is high
+   cycle of beat 1. Scheduled cells and keepalives are stamped from
+   ``cal_time``, credit and control cells from the send time, a 24-bit
+   counter in rsf_spr that runs from reset and is never loaded. Every beat
+   is registered before the pins. Beat 0 therefore carries the stamp's high
+   byte predicted one cycle ahead (bits 23:16 plus the carry out of bits
+   15:0), and beat 1 takes bits 15:0 and the CRC-8 in the cycle beat 0 is on
+   the wire. The prediction holds because no cell is loaded in the cycle the
+   timebase jumps, and the send time never jumps. ``tx_free`` is high
    while the transmitter is idle or at beat 13 or later, so a load four
    cycles on never cuts a cell short. The CRC-16 of a control or
    keepalive cell comes from a four-byte generator that runs over the payload
@@ -909,8 +944,9 @@ Receiver
    each head cell into a registered verdict, so a cell waits one cycle in the
    head before the four heads meet in a round-robin arbiter. The arbiter
    passes one cell per cycle: data cells go into the output stage toward
-   rsf_rob, control cells go to rsf_crd with their stamp to rsf_rob, and
-   keepalives go to the plane's state machine. A control cell waits until
+   rsf_rob, control cells go to rsf_crd with their stamp to rsf_rob, close
+   cells go to rsf_rob alone, and keepalives go to the plane's state
+   machine. A control cell waits until
    the output stage is free, so its stamp never overtakes a data cell that
    its plane delivered earlier. The output registers take the granted head
    in every cycle in which the stage is free, and only the valid flags say

@@ -268,10 +268,13 @@ Cell header
      - 0 credit data, 1 scheduled data, 2 control, 3 keepalive
    * - 51:40
      - sequence
-     - Flow sequence (data), per-peer control sequence (control), 0 (keepalive)
+     - Flow sequence (data), per-peer control sequence (control), 0 (keepalive
+       and close cell)
    * - 39:16
      - stamp
-     - ``cal_time[23:0]`` of the sender in the cycle beat 0 is on the wire
+     - In the cycle beat 0 is on the wire, ``cal_time[23:0]`` of the sender
+       (scheduled cell and keepalive) or its send time (credit and control
+       cell)
    * - 15
      - SOP
      - First cell of a packet, 1 in control and keepalive cells
@@ -292,10 +295,14 @@ a sequence counter per flow. Scheduled cells use a separate counter per flow
 that starts at 0 when ``CTRL.ENABLE`` is set and never touches the credit
 state.
 
+The send time is a 24-bit count of cycles that starts at reset and is never
+loaded or realigned, so the send-time stamps of one endpoint follow the order
+in which it sent its cells whatever happens to its timebase.
+
 Every beat is registered before the pins, so the stamp's bits 23:16, which
-leave in beat 0, are predicted from the timebase of the cycle before. When
-the timebase is loaded or realigned in the cycle beat 0 goes out, those bits
-can differ from the new timebase.
+leave in beat 0, are predicted from the cycle before. When the timebase is
+loaded or realigned in the cycle beat 0 of a scheduled cell or keepalive goes
+out, those bits can differ from the new timebase.
 
 Receive filter
 --------------
@@ -377,9 +384,20 @@ bits 64c+63:64c, and the endpoint fields in lane 4. Bits 495:320 are zero.
    * - 314:311
      - ``tx_mask``
      - Planes this endpoint currently sends data on (its active planes)
-   * - 310:256
+   * - 310
+     - ``close``
+     - Close cell (`Plane selection`_)
+   * - 309:306
+     - ``up_mask``
+     - Planes that are up at this endpoint
+   * - 305:256
      - reserved
      - Zero
+
+A close cell is a control cell with ``close`` set, sequence 0 and the four
+class lanes zero. The receiver passes only its stamp, source and plane to the
+resequencer, so a close cell never meets the control sequence check and
+changes no credit state.
 
 A keepalive has kind 3, destination and source equal to the sender, class 0,
 sequence 0, SOP and EOP set, size 0. Its payload bits 1:0 hold the plane index,
@@ -429,7 +447,7 @@ Control sequence
 
 Each endpoint keeps one 12-bit control sequence counter per peer. It starts at
 0 at reset and increments for every control cell sent to that peer,
-announcements included. The receiver keeps the newest control sequence it has
+announcements included and close cells excepted. The receiver keeps the newest control sequence it has
 accepted from each peer. A control cell that is not ahead of it is dropped
 whole and counted (``CTL_STALE``). The first control cell after reset, and
 every restart announcement, is accepted and sets the tracked value.
@@ -577,8 +595,8 @@ Timing grid
 The timebase ``cal_time`` is 48 bits and counts cycles. The superframe is
 1,024 slots of 18 cycles (18,432 cycles). Plane p's slot k starts in the cycle
 where the slot counter is k and the phase is 4p. A plane starts at most one
-cell per slot, and the stamp of a cell is ``cal_time[23:0]`` in the cycle its
-beat 0 is on the wire.
+cell per slot, and the stamp of a scheduled cell is ``cal_time[23:0]`` in the
+cycle its beat 0 is on the wire.
 
 ``sf_pulse`` passes a two-flop synchronizer and a rising-edge detector, and
 the pulse acts 5 cycles after its edge is detected, so the boundary it makes
@@ -730,13 +748,24 @@ is chosen in the cycle before the slot starts, in this order:
 #. a control cell from rsf_crd that may use the plane
 #. a keepalive that is due
 
-Only the keepalives can use a plane that is not active. Every cell needs a
-link credit at the time of choice. A control cell that waits behind credit
+Only keepalives and close cells can use a plane that is not active. Every
+cell needs a link credit at the time of choice. A control cell that waits behind credit
 data counts every slot of a plane it may use that data takes from it, so
 under full load control cells take at least one slot in eight and wait at
 most seven such slots. We let data go first because rsf_crd has a control
 cell ready for nearly every third slot under load, and with control first
 ``top_throughput`` delivered 3.5 Gb/s instead of 4.6 Gb/s.
+
+When the active plane mask takes out a plane that is up, the endpoint owes
+every enabled peer one close cell on that plane. A plane out of the active
+mask carries only keepalives and close cells, so the close cell to a peer
+follows every cell sent to that peer on the plane, because a plane keeps its
+order. Owed close cells go lowest peer first in the plane's slots, after an
+urgent keepalive and ahead of a due one. They are dropped when the plane
+goes down or returns to the active mask, and none are owed in the quiet
+period, when no data is sent. For example, with three peers and plane 3
+taken out, plane 3 carries the three close cells in its next three slots
+that have a link credit.
 
 A peer's receive mask is the ``rx_mask`` of the newest control cell accepted
 from it, all ones until then. Credit cells and scheduled cells go to a peer
@@ -822,12 +851,23 @@ rsf_rsm drops its packet whole.
 A window releases the cell at ``expected`` when it is present and advances
 ``expected`` across every present cell that follows. A missing cell below a
 present cell ``x`` is lost once every plane that carries the source's traffic
-to this endpoint has delivered a cell or control cell from that source
-stamped after ``x`` (24-bit stamps, modulo 2^24 with the half-range rule). A
-plane carries the traffic while it is up at this receiver and set in the
-transmit mask the source last announced. The window then skips to the next
-present cell and marks a gap. A cell that is only queued on a slow plane that
-is up is never skipped this way.
+to this endpoint has delivered a credit cell or control cell from that source
+stamped after ``x``. Only send-time stamps are compared (24 bits, modulo
+2^24 with the half-range rule), so a step of the timebase, back or forward,
+by a pulse or a load, at either end, never changes a decision. The window
+then skips to the next present cell and marks a gap.
+
+A plane carries the source's traffic while it is up at this receiver and
+either set in the transmit mask the source last announced or draining. A
+plane starts draining when an accepted control cell takes it out of the
+source's transmit mask while its ``up_mask`` shows the plane up. It stops
+draining when a close cell from that source arrives on it, when a later
+accepted control cell from the source sets it in the transmit mask or clears
+it in ``up_mask``, or when the plane goes down here. So a cell that is only
+queued on a slow plane that is up is never skipped, and neither are a
+source's last cells on a plane it takes out of its mask. A plane that goes
+down at the source is not drained, because the cells it holds count as lost
+(`Plane selection`_).
 
 As a fallback, a window that has waited ``GAP_TIMEOUT`` cycles with a later
 cell present, or with the reported ``next_seq`` beyond ``expected``, skips to
@@ -1594,6 +1634,12 @@ synced. At some point faults stop, and from then on nothing is
 lost or reset. After every step we rotate the sequence and control numbers so
 that the sender's own counter is zero, which covers a wrap at every position
 without extra states.
+
+The model has no planes, stamps or plane masks, so it does not model the
+loss rule of `Resequencing and egress`_. A skip by plane order is one of its
+gap timeouts, which may fire at any time. The model therefore shows that the
+credit loop recovers from any skip, but not that only lost cells are
+skipped, which rests on plane order and the close cells.
 
 .. list-table:: Sizes
    :header-rows: 1

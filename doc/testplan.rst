@@ -391,6 +391,11 @@ Planes
        traffic. No data cell enters a masked plane after the boundary, and
        nothing is lost or resynced.
      - ``top_two_planes``
+   * - Plane 3 has 190 to 200 cycles of latency and the others 20 to 30.
+       Under full credit load it leaves the active plane mask of every
+       endpoint at one boundary, comes back and leaves again. Every packet
+       is delivered and nothing is dropped as ``ROB_WINDOW``.
+     - ``top_rob_loss_mask_close``
    * - Only the link from plane 0 to endpoint 2 fails. After the keepalive
        timeout plus one refresh period, no peer sends a cell toward it on
        plane 0.
@@ -504,6 +509,11 @@ integrated.
      - ``cal_grid``, ``top_sched_pulse``
    * - A missing pulse is reported, the counters run on, and the lock stays.
      - ``cal_grid``, ``top_sched_pulse``
+   * - Under full credit load on planes of 20 to 200 cycles, six pulses each
+       come 100 to 3,000 cycles after the expected boundary and step every
+       timebase back. Every packet is delivered and none is lost to the loss
+       rule.
+     - ``top_rob_loss_step_back``
    * - Every scheduled cell leaves at stamp + D to the cycle, at D = 256 and
        D = 4,096 at the admissible load, under full best-effort load and with
        48 cycles of plane skew.

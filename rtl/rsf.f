@@ -16,6 +16,7 @@ rtl/spr/rsf_spr_pick.v
 rtl/spr/rsf_spr_credit.v
 rtl/spr/rsf_spr_rx.v
 rtl/spr/rsf_spr_sel.v
+rtl/spr/rsf_spr_close.v
 rtl/spr/rsf_spr_mode.v
 rtl/spr/rsf_spr_tx.v
 

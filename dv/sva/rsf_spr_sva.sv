@@ -33,6 +33,8 @@ module rsf_spr_sva (
     input logic         spr_stamp_valid,
     input logic [  3:0] spr_stamp_src,
     input logic [ 23:0] spr_stamp_ts,
+    input logic         spr_stamp_close,
+    input logic [ 23:0] send_time_q,
     input logic [127:0] pl_tx_data,
     input logic [  3:0] pl_tx_valid,
     input logic [  3:0] pl_rx_credit,
@@ -42,6 +44,7 @@ module rsf_spr_sva (
     input logic [  4:0] spr_drop_evt,
     input logic         ld_valid,
     input logic [  1:0] ld_kind,
+    input logic         ld_close,
     input logic [  1:0] ld_plane,
     input logic [  5:0] ld_voq,
     input logic [ 11:0] ld_seq,
@@ -56,6 +59,7 @@ module rsf_spr_sva (
 
   localparam logic [1:0] KindCredit = 2'd0;
   localparam logic [1:0] KindSched = 2'd1;
+  localparam logic [1:0] KindKeepalive = 2'd3;
   localparam int GoLat = 4;
   localparam int PopLat = 3;
   localparam int PrepToLoad = 5;
@@ -229,7 +233,10 @@ module rsf_spr_sva (
   ));
 
   a_stamp_with_control :
-  assert property (spr_stamp_valid == spr_ctl_rx_valid);
+  assert property (spr_stamp_valid == (spr_ctl_rx_valid || spr_stamp_close));
+
+  a_close_to_rob_alone :
+  assert property (spr_stamp_close |-> !spr_ctl_rx_valid);
 
   a_stamp_after_data :
   assert property (spr_stamp_valid |-> !spr_rx_valid);
@@ -304,16 +311,34 @@ module rsf_spr_sva (
     a_start_without_jump :
     assert property (beat0[p] |-> cal_time[23:0] == $past(cal_time[23:0]) + 24'd1);
 
-    // Bits 23:16 are predicted a cycle early, which a timebase step defeats
+    // Scheduled cells and keepalives carry the timebase, whose bits 23:16
+    // are predicted a cycle early, which a timebase step defeats. Credit and
+    // control cells carry the send time, which never steps.
     a_stamp_high :
-    assert property (beat0[p] && cal_time[23:0] == $past(
+    assert property (beat0[p] && pl_tx_data[32*p+20+:2] inside {KindSched, KindKeepalive} && cal_time[23:0] == $past(
         cal_time[23:0]
     ) + 24'd1 |-> pl_tx_data[32*p+:8] == cal_time[23:16]);
 
     a_stamp_low :
-    assert property (beat0[p] ##1 pl_tx_valid[p] |-> pl_tx_data[32*p+16+:16] == $past(
+    assert property (beat0[p] && pl_tx_data[32*p+20+:2] inside {KindSched, KindKeepalive} ##1 pl_tx_valid[p] |->
+                     pl_tx_data[32*p+16+:16] == $past(
         cal_time[15:0]
     ));
+
+    a_send_stamp_high :
+    assert property (beat0[p] && !(pl_tx_data[32*p+20+:2] inside {KindSched, KindKeepalive}) |->
+                     pl_tx_data[32*p+:8] == send_time_q[23:16]);
+
+    a_send_stamp_low :
+    assert property (beat0[p] && !(pl_tx_data[32*p+20+:2] inside {KindSched, KindKeepalive}) ##1 pl_tx_valid[p] |->
+                     pl_tx_data[32*p+16+:16] == $past(
+        send_time_q[15:0]
+    ));
+
+    // A close cell only goes on a plane that was out of the active mask when
+    // it was judged
+    a_close_plane :
+    assert property (load[p] && ld_close |-> !active_history[PrepToLoad-1][p]);
 
     a_data_on_shared_plane :
     assert property (load[p] && (ld_credit || ld_sched) |->
@@ -384,6 +409,8 @@ bind rsf_spr rsf_spr_sva u_spr_sva (
     .spr_stamp_valid  (spr_stamp_valid),
     .spr_stamp_src    (spr_stamp_src),
     .spr_stamp_ts     (spr_stamp_ts),
+    .spr_stamp_close  (spr_stamp_close),
+    .send_time_q      (send_time_q),
     .pl_tx_data       (pl_tx_data),
     .pl_tx_valid      (pl_tx_valid),
     .pl_rx_credit     (pl_rx_credit),
@@ -393,6 +420,7 @@ bind rsf_spr rsf_spr_sva u_spr_sva (
     .spr_drop_evt     (spr_drop_evt),
     .ld_valid         (ld_valid),
     .ld_kind          (ld_kind),
+    .ld_close         (ld_close),
     .ld_plane         (ld_plane),
     .ld_voq           (ld_voq),
     .ld_seq           (ld_seq),

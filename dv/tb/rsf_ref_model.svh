@@ -358,6 +358,8 @@ class rsf_ref_model;
     int peer = h.src;
 
     if (src_refused[ep][peer]) return 0;
+    // A close cell goes to the resequencer alone and never meets the control sequence check
+    if (payload[RSF_CTL_CLOSE]) return 0;
     note_ctl_order(ep, peer, h.seq, restart, plane, now);
 
     if (!restart && ctl_seq_valid[ep][peer]) begin

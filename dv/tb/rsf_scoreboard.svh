@@ -354,11 +354,31 @@ class rsf_scoreboard;
                       h.dst, h.cls, model.packet_kind[key], h.kind));
   endfunction
 
-  // Stamps of locked endpoints follow the timebase of the model, which the first stamp after the
-  // lock anchors. One cycle either side of a step is allowed for the realignment itself.
+  // Credit and control cells carry the send time, which counts every cycle and never steps.
+  // Stamps of scheduled cells and keepalives of locked endpoints follow the timebase of the model,
+  // which the first such stamp after the lock anchors. One cycle either side of a step is allowed
+  // for the realignment itself.
+  longint send_anchor_cycle[TB_NUM_EP];
+  int send_anchor_stamp[TB_NUM_EP];
+  bit send_anchored[TB_NUM_EP];
+
   function void check_stamp(int ep, rsf_hdr_t h, longint sent);
     longint expected;
     bit near_step = 0;
+    if (h.kind == RSF_KIND_CREDIT || h.kind == RSF_KIND_CTRL) begin
+      if (!send_anchored[ep] || model.was_reset[ep]) begin
+        send_anchor_cycle[ep] = sent;
+        send_anchor_stamp[ep] = h.stamp;
+        send_anchored[ep] = !model.was_reset[ep];
+      end else if (h.stamp != ((longint'(send_anchor_stamp[ep]) + sent - send_anchor_cycle[ep]) & 64'hFF_FFFF)) begin
+        stamp_errors++;
+        if (stamp_errors <= 5)
+          error($sformatf("ep%0d: kind %0d cell sent in cycle %0d has stamp %06x, send time %06x",
+                          ep, h.kind, sent, h.stamp,
+                          (longint'(send_anchor_stamp[ep]) + sent - send_anchor_cycle[ep]) & 64'hFF_FFFF));
+      end
+      return;
+    end
     if (!model.sched_on || !model.locked[ep] || model.lock_pulse < 0) return;
     if (!model.timebase_known()) begin
       longint latency;

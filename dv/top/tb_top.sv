@@ -46,6 +46,8 @@ module tb_top;
   tb_top_plane_oneway_sched_keepalive u_top_plane_oneway_sched_keepalive ();
   tb_top_plane_rx_filter u_top_plane_rx_filter ();
   tb_top_sched_plane_down u_top_sched_plane_down ();
+  tb_top_rob_loss_step_back u_top_rob_loss_step_back ();
+  tb_top_rob_loss_mask_close u_top_rob_loss_mask_close ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -92,6 +94,8 @@ module tb_top;
     known |= (chosen == "top_plane_oneway_sched_keepalive");
     known |= (chosen == "top_plane_rx_filter");
     known |= (chosen == "top_sched_plane_down");
+    known |= (chosen == "top_rob_loss_step_back");
+    known |= (chosen == "top_rob_loss_mask_close");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -43,3 +43,5 @@ dv/top/top_plane_rx_filter/tb_top_plane_rx_filter.sv
 dv/top/top_sched_plane_down/tb_top_sched_plane_down.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
+dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
+dv/top/top_rob_loss_mask_close/tb_top_rob_loss_mask_close.sv

@@ -58,6 +58,9 @@ localparam integer RSF_CTL_RXMASK_HI = 256 + 62;
 localparam integer RSF_CTL_RXMASK_LO = 256 + 59;
 localparam integer RSF_CTL_TXMASK_HI = 256 + 58;
 localparam integer RSF_CTL_TXMASK_LO = 256 + 55;
+localparam integer RSF_CTL_CLOSE = 256 + 54;
+localparam integer RSF_CTL_UPMASK_HI = 256 + 53;
+localparam integer RSF_CTL_UPMASK_LO = 256 + 50;
 
 // Keepalive payload
 localparam integer RSF_KA_PLANE_HI = 1;

@@ -23,6 +23,8 @@ module rsf_rob (
     input  wire [  3:0] spr_stamp_src,
     input  wire [  1:0] spr_stamp_plane,
     input  wire [ 23:0] spr_stamp_ts,
+    input  wire         spr_stamp_close,
+    input  wire [  3:0] spr_stamp_up_mask,
     input  wire [  3:0] spr_plane_up,
     input  wire         crd_peer_upd_valid,
     input  wire [  3:0] crd_peer_upd_peer,
@@ -331,8 +333,9 @@ module rsf_rob (
       .err                 (pipe_err)
   );
 
-  // Stamps from data cells as they become present
-  assign loss_data = (s3_arr & (|s3_arr_result)) | rel_arr_valid | sched_full_drop;
+  // Stamps from credit cells as they become present. Scheduled cells carry
+  // the calendar timebase, which can step, so they stay out of the loss rule.
+  assign loss_data = s3_arr & (|s3_arr_result);
 
   rsf_rob_loss u_loss (
       .clk             (clk),
@@ -346,6 +349,8 @@ module rsf_rob (
       .stamp_src       (spr_stamp_src),
       .stamp_plane     (spr_stamp_plane),
       .stamp_ts        (spr_stamp_ts),
+      .stamp_close     (spr_stamp_close),
+      .stamp_up_mask   (spr_stamp_up_mask),
       .peer_upd_valid  (crd_peer_upd_valid),
       .peer_upd_peer   (crd_peer_upd_peer),
       .peer_upd_tx_mask(crd_peer_upd_tx_mask),

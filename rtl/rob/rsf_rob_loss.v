@@ -1,9 +1,10 @@
 // Plane-order loss check of the resequencer.
-// We keep the newest stamp taken in from every (source, plane), from data
-// cells as they become present and from the stamps of control cells, and
-// the transmit mask each source last announced. A query asks whether every
-// plane that carries the source's traffic has delivered a stamp after the
-// given one, in which case a cell missing below that stamp is lost. The
+// We keep the newest stamp taken in from every (source, plane), from credit
+// cells as they become present and from the stamps of control cells, the
+// transmit mask each source last announced, and the planes it took out of
+// that mask while they were up and has not closed yet. A query asks whether
+// every plane that carries the source's traffic has delivered a stamp after
+// the given one, in which case a cell missing below that stamp is lost. The
 // stamps sit in one table per plane, so the answer comes two cycles after
 // the question.
 module rsf_rob_loss (
@@ -18,6 +19,8 @@ module rsf_rob_loss (
     input  wire [ 3:0] stamp_src,
     input  wire [ 1:0] stamp_plane,
     input  wire [23:0] stamp_ts,
+    input  wire        stamp_close,
+    input  wire [ 3:0] stamp_up_mask,
     input  wire        peer_upd_valid,
     input  wire [ 3:0] peer_upd_peer,
     input  wire [ 3:0] peer_upd_tx_mask,
@@ -41,34 +44,46 @@ module rsf_rob_loss (
   localparam integer TableDepth = 64;
   localparam [TsW-1:0] HalfLess = 24'h7F_FFFF;
 
-  wire [        StampW-1:0] queued;
-  wire                      queue_empty;
-  wire                      queue_full;
-  wire [               2:0] queue_count;
-  wire                      queue_pop;
-  wire                      queue_err;
-  wire [               3:0] write_src;
-  wire [               1:0] write_plane;
-  wire [           TsW-1:0] write_ts;
-  wire                      write_valid;
-  wire [    Planes*TsW-1:0] newest;
-  wire [        Planes-1:0] known;
-  wire [        Planes-1:0] table_single;
-  wire [        Planes-1:0] table_double_q;
-  wire [        Planes-1:0] table_err;
-  wire [Sources*Planes-1:0] mask_q;
-  wire [       Sources-1:0] mask_err;
-  wire                      check_valid_q;
-  wire [               3:0] check_src_q;
-  wire [           TsW-1:0] check_ts_q;
-  wire                      wait_valid_q;
-  wire [               3:0] wait_src_q;
-  wire [           TsW-1:0] wait_ts_q;
-  wire                      wait_err;
-  wire [        Planes-1:0] carry;
-  wire [        Planes-1:0] past;
-  wire [        Planes-1:0] add_err;
-  wire [        Planes-1:0] add_done_unused;
+  wire    [        StampW-1:0] queued;
+  wire                         queue_empty;
+  wire                         queue_full;
+  wire    [               2:0] queue_count;
+  wire                         queue_pop;
+  wire                         queue_err;
+  wire    [               3:0] write_src;
+  wire    [               1:0] write_plane;
+  wire    [           TsW-1:0] write_ts;
+  wire                         write_valid;
+  wire    [    Planes*TsW-1:0] newest;
+  wire    [        Planes-1:0] known;
+  wire    [        Planes-1:0] table_single;
+  wire    [        Planes-1:0] table_double_q;
+  wire    [        Planes-1:0] table_err;
+  wire    [Sources*Planes-1:0] mask_q;
+  wire    [Sources*Planes-1:0] drain_q;
+  reg     [Sources*Planes-1:0] mask_d;
+  reg     [Sources*Planes-1:0] drain_d;
+  wire    [       Sources-1:0] mask_err;
+  wire                         seen_valid_q;
+  wire    [               3:0] seen_src_q;
+  wire    [               1:0] seen_plane_q;
+  wire                         seen_close_q;
+  wire    [        Planes-1:0] seen_up_q;
+  wire                         seen_err;
+  reg     [        Planes-1:0] seen_up;
+  reg     [        Planes-1:0] closing;
+  integer                      src_index;
+  wire                         check_valid_q;
+  wire    [               3:0] check_src_q;
+  wire    [           TsW-1:0] check_ts_q;
+  wire                         wait_valid_q;
+  wire    [               3:0] wait_src_q;
+  wire    [           TsW-1:0] wait_ts_q;
+  wire                         wait_err;
+  wire    [        Planes-1:0] carry;
+  wire    [        Planes-1:0] past;
+  wire    [        Planes-1:0] add_err;
+  wire    [        Planes-1:0] add_done_unused;
 
   // A control stamp waits here only when a data cell takes the write port
   rsf_fifo #(
@@ -108,6 +123,48 @@ module rsf_rob_loss (
       .err  (wait_err)
   );
 
+  // Each control cell is seen here one cycle before crd reports its masks,
+  // so we keep its up mask and close flag for that cycle. The up mask is
+  // taken as all planes when the two do not pair up, which can only keep a
+  // plane waiting longer.
+  rsf_preg #(
+      .WIDTH(1 + 4 + 2 + 1 + Planes)
+  ) u_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        stamp_valid,
+        stamp_src & {4{stamp_valid}},
+        stamp_plane & {2{stamp_valid}},
+        stamp_close & stamp_valid,
+        stamp_up_mask & {Planes{stamp_valid}}
+      }),
+      .q({seen_valid_q, seen_src_q, seen_plane_q, seen_close_q, seen_up_q}),
+      .err(seen_err)
+  );
+
+  // A plane that leaves a source's mask while up at both ends drains until
+  // the source's close cell arrives on it or it goes down here
+  always @* begin
+    mask_d  = mask_q;
+    drain_d = drain_q;
+    for (src_index = 0; src_index < Sources; src_index = src_index + 1) begin
+      seen_up = (seen_valid_q && seen_src_q == src_index[3:0]) ? seen_up_q : {Planes{1'b1}};
+      closing = (seen_valid_q && seen_close_q && seen_src_q == src_index[3:0]) ?
+          ({{(Planes - 1) {1'b0}}, 1'b1} << seen_plane_q) : {Planes{1'b0}};
+      if (peer_upd_valid && peer_upd_peer == src_index[3:0]) begin
+        mask_d[src_index*Planes+:Planes] = peer_upd_tx_mask;
+        drain_d[src_index*Planes+:Planes] =
+            (drain_q[src_index*Planes+:Planes] |
+             (mask_q[src_index*Planes+:Planes] & ~peer_upd_tx_mask)) &
+            ~peer_upd_tx_mask & seen_up;
+      end
+      drain_d[src_index*Planes+:Planes] = drain_d[src_index*Planes+:Planes] & ~closing & plane_up;
+    end
+  end
+
   genvar s;
   genvar p;
   generate
@@ -134,18 +191,19 @@ module rsf_rob_loss (
       );
     end
 
-    // announced transmit mask, all planes until the first update
+    // announced transmit mask (all planes until the first update) and the
+    // planes still draining after they left it
     for (s = 0; s < Sources; s = s + 1) begin : g_src
       rsf_preg #(
-          .WIDTH      (Planes),
-          .RESET_VALUE({Planes{1'b1}})
+          .WIDTH      (2 * Planes),
+          .RESET_VALUE({{Planes{1'b0}}, {Planes{1'b1}}})
       ) u_mask (
           .clk  (clk),
           .rst_n(rst_n),
           .lat  (lat),
-          .en   (peer_upd_valid && peer_upd_peer == s),
-          .d    (peer_upd_tx_mask),
-          .q    (mask_q[s*Planes+:Planes]),
+          .en   (1'b1),
+          .d    ({drain_d[s*Planes+:Planes], mask_d[s*Planes+:Planes]}),
+          .q    ({drain_q[s*Planes+:Planes], mask_q[s*Planes+:Planes]}),
           .err  (mask_err[s])
       );
     end
@@ -168,8 +226,8 @@ module rsf_rob_loss (
           .tv_done  (add_done_unused[p])
       );
 
-      assign past[p]  = known[p] & ~less_one[TsW-1] & (less_one != HalfLess);
-      assign carry[p] = plane_up[p] & mask_q[{check_src_q, PlaneIdx}];
+      assign past[p] = known[p] & ~less_one[TsW-1] & (less_one != HalfLess);
+      assign carry[p] = plane_up[p] & (mask_q[{check_src_q, PlaneIdx}] | drain_q[{check_src_q, PlaneIdx}]);
     end
   endgenerate
 
@@ -179,7 +237,8 @@ module rsf_rob_loss (
   assign ecc_single = check_valid_q & (|table_single);
   assign ecc_double_q = |table_double_q;
   assign tv_err = |add_err;
-  assign err = queue_err | wait_err | (|table_err) | (|mask_err) | (queue_full & stamp_valid);
+  assign err = queue_err | wait_err | seen_err | (|table_err) | (|mask_err) |
+               (queue_full & stamp_valid);
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_loss = ^{queue_count, add_done_unused};

@@ -2,8 +2,10 @@
 // stage here builds the header and payload of the cell the selector picked
 // for a slot. Received cells are checked per plane and leave one per cycle,
 // data cells to rob and control cells to crd, each control cell with its
-// stamp to rob. Every control cell we send carries our receive and transmit
-// plane masks, and we send data to a peer only on planes in its receive mask.
+// stamp to rob. Every control cell we send carries our receive, transmit and
+// up plane masks, and we send data to a peer only on planes in its receive
+// mask. A plane that leaves the active mask while up gets one close cell per
+// peer, which the receiver passes to rob alone.
 module rsf_spr (
     input  wire         clk,
     input  wire         rst_n,
@@ -69,6 +71,8 @@ module rsf_spr (
     output wire [  3:0] spr_stamp_src,
     output wire [  1:0] spr_stamp_plane,
     output wire [ 23:0] spr_stamp_ts,
+    output wire         spr_stamp_close,
+    output wire [  3:0] spr_stamp_up_mask,
     output wire [  3:0] spr_plane_up,
     output wire [  3:0] spr_plane_rx_mask,
     output wire [  3:0] spr_plane_active,
@@ -142,6 +146,9 @@ module rsf_spr (
   wire                               ld_cell;
   wire                               sched_miss;
   wire                               ld_ctrl;
+  wire                               ld_close;
+  wire                               ld_close_cell;
+  wire                               ld_sched;
   wire                               ld_keepalive;
   wire                               load_any;
   wire    [              Planes-1:0] load;
@@ -150,11 +157,21 @@ module rsf_spr (
   wire    [       RSF_CELL_BITS-1:0] load_payload;
   wire    [      RSF_CTL_BODY_W-1:0] ctl_body;
   wire    [      RSF_CTL_BODY_W-1:0] ka_body;
+  wire    [      RSF_CTL_BODY_W-1:0] close_body;
   wire    [      RSF_CTL_BODY_W-1:0] tx_body;
   wire    [           RSF_TMO_W-1:0] ld_ka_count;
   wire    [RSF_NUM_EP*RSF_SEQ_W-1:0] ctl_seq;
   wire    [          RSF_NUM_EP-1:0] ctl_seq_err;
   wire    [           RSF_SEQ_W-1:0] ctl_seq_peer;
+
+  // Send time and close cells
+  wire    [            RSF_TS_W-1:0] send_time_q;
+  wire                               send_time_err;
+  wire    [          RSF_NUM_EP-1:0] close_peer_mask;
+  wire    [              Planes-1:0] plane_leave;
+  wire    [              Planes-1:0] close_any;
+  wire    [     RSF_EP_W*Planes-1:0] close_peer;
+  wire                               close_err;
 
   // Peer receive masks
   wire    [   RSF_NUM_EP*Planes-1:0] peer_rx_mask;
@@ -195,6 +212,9 @@ module rsf_spr (
   wire                               out_valid_d;
   wire                               ctl_valid_q;
   wire                               ctl_valid_d;
+  wire                               close_valid_q;
+  wire                               close_valid_d;
+  wire                               grant_close;
   wire    [         RSF_PLANE_W-1:0] out_plane_q;
   reg     [        RSF_HDR_BITS-1:0] out_hdr_q;
   reg     [       RSF_CELL_BITS-1:0] out_data_q;
@@ -227,7 +247,7 @@ module rsf_spr (
   wire unused_inputs = ^{
     cal_time[RSF_TIME_W-1:RSF_TS_W],
     cal_slot,
-    crd_ctl_payload[RSF_CTL_RXMASK_HI:RSF_CTL_TXMASK_LO],
+    crd_ctl_payload[RSF_CTL_RXMASK_HI:RSF_CTL_UPMASK_LO],
     crd_peer_upd_tx_mask,
     sm_tv_req
   };
@@ -250,6 +270,50 @@ module rsf_spr (
   assign spr_plane_up      = plane_up_q;
   assign spr_plane_active  = plane_active;
   assign spr_plane_rx_mask = rx_mask_q;
+
+  // Credit and control cells are stamped with the send time. It runs from
+  // reset and is never loaded or realigned, so the stamps of one source stay
+  // in sending order across every step of the timebase.
+  rsf_preg #(
+      .WIDTH(RSF_TS_W)
+  ) u_send_time (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (send_time_q + 1'b1),
+      .q    (send_time_q),
+      .err  (send_time_err)
+  );
+
+  // Close cells toward every enabled peer
+  generate
+    for (g = 0; g < RSF_NUM_EP; g = g + 1) begin : g_close_peer
+      localparam [RSF_EP_W:0] PeerIdx = g;
+      assign close_peer_mask[g] = csr_peer_en[g] && (PeerIdx < csr_ep_count) &&
+                                  (PeerIdx[RSF_EP_W-1:0] != csr_ep_id);
+    end
+  endgenerate
+
+  assign plane_leave = plane_active & plane_up & ~csr_plane_mask;
+
+  rsf_spr_close u_close (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sm_latent   (sm_latent),
+      .csr_enable  (csr_enable),
+      .crd_quiet   (crd_quiet),
+      .plane_leave (plane_leave),
+      .plane_up    (plane_up_q),
+      .plane_active(plane_active),
+      .peer_mask   (close_peer_mask),
+      .sent_valid  (ld_close_cell && load_any),
+      .sent_plane  (ld_plane),
+      .sent_peer   (ld_voq[RSF_VOQ_W-1:RSF_CLASS_W]),
+      .close_any   (close_any),
+      .close_peer  (close_peer),
+      .err         (close_err)
+  );
 
   // Slot selection
   rsf_spr_sel u_sel (
@@ -277,6 +341,9 @@ module rsf_spr (
       .crd_ctl_peer      (crd_ctl_peer),
       .crd_ctl_plane_mask(crd_ctl_plane_mask),
       .plane_active      (plane_active),
+      .plane_up          (plane_up_q),
+      .close_any         (close_any),
+      .close_peer        (close_peer),
       .tx_credit_avail   (tx_credit_avail),
       .tx_free           (tx_free),
       .tx_ka_due         (tx_ka_due),
@@ -290,6 +357,7 @@ module rsf_spr (
       .ld_valid          (ld_valid),
       .ld_plane          (ld_plane),
       .ld_kind           (ld_kind),
+      .ld_close          (ld_close),
       .ld_voq            (ld_voq),
       .ld_seq            (ld_seq),
       .sched_miss        (sched_miss),
@@ -299,13 +367,15 @@ module rsf_spr (
   // Load stage, three cycles after the slot start
   assign ld_data = ld_valid && (ld_kind == RSF_KIND_CREDIT);
   assign ld_cell = ld_data || (ld_valid && (ld_kind == RSF_KIND_SCHED));
-  assign ld_ctrl = ld_valid && (ld_kind == RSF_KIND_CTRL);
+  assign ld_sched = ld_valid && (ld_kind == RSF_KIND_SCHED);
+  assign ld_ctrl = ld_valid && (ld_kind == RSF_KIND_CTRL) && !ld_close;
+  assign ld_close_cell = ld_valid && (ld_kind == RSF_KIND_CTRL) && ld_close;
   assign ld_keepalive = ld_valid && (ld_kind == RSF_KIND_KEEPALIVE);
 
   // An uncorrectable cell is not sent and its slot stays empty, but its
   // sequence number was used at the pop
   assign load_any     = csr_enable &&
-                        (ld_ctrl || ld_keepalive ||
+                        (ld_ctrl || ld_close_cell || ld_keepalive ||
                          (ld_cell && ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane)));
 
   generate
@@ -317,19 +387,31 @@ module rsf_spr (
   assign ctl_seq_peer = ctl_seq[RSF_SEQ_W*crd_ctl_peer+:RSF_SEQ_W];
   assign ld_ka_count = tx_ka_count[RSF_TMO_W*ld_plane+:RSF_TMO_W];
 
-  // Control and keepalive bodies, the transmitter adds the CRC-16
+  // Control, close and keepalive bodies, the transmitter adds the CRC-16
   assign ctl_body = {
     crd_ctl_payload[RSF_CTL_BODY_W-1:RSF_CTL_RXMASK_HI+1],
     rx_mask_q,
     plane_active,
-    crd_ctl_payload[RSF_CTL_TXMASK_LO-1:0]
+    1'b0,
+    plane_up_q,
+    crd_ctl_payload[RSF_CTL_UPMASK_LO-1:0]
+  };
+  assign close_body = {
+    {(RSF_CTL_BODY_W - RSF_CTL_RXMASK_HI - 1) {1'b0}},
+    rx_mask_q,
+    plane_active,
+    1'b1,
+    plane_up_q,
+    {RSF_CTL_UPMASK_LO{1'b0}}
   };
   assign ka_body = {{KaHighW{1'b0}}, ld_ka_count, {KaPadW{1'b0}}, ld_plane};
-  assign tx_body = ld_ctrl ? ctl_body : ka_body;
+  assign tx_body = ld_ctrl ? ctl_body : ld_close_cell ? close_body : ka_body;
 
   assign load_payload = ld_cell ? ing_cell_data : {{(RSF_CELL_BITS - RSF_CTL_BODY_W) {1'b0}}, tx_body};
 
   assign load_hdr_top = ld_ctrl ? {crd_ctl_peer, csr_ep_id, ClassZero, RSF_KIND_CTRL, ctl_seq_peer} :
+                        ld_close_cell ? {ld_voq[RSF_VOQ_W-1:RSF_CLASS_W], csr_ep_id, ClassZero, RSF_KIND_CTRL,
+                                         {RSF_SEQ_W{1'b0}}} :
                         ld_keepalive ? {csr_ep_id, csr_ep_id, ClassZero, RSF_KIND_KEEPALIVE, {RSF_SEQ_W{1'b0}}} :
                         {ld_voq[RSF_VOQ_W-1:RSF_CLASS_W], csr_ep_id, ld_voq[RSF_CLASS_W-1:0],
                          ld_kind, ld_seq};
@@ -367,11 +449,13 @@ module rsf_spr (
           .csr_ka_period  (csr_ka_period),
           .csr_ka_timeout (csr_ka_timeout),
           .cal_stamp      (cal_time[RSF_TS_W-1:0]),
+          .send_stamp     (send_time_q),
           .pl_tx_credit   (pl_tx_credit[g]),
           .link_restart   (link_restart[g]),
           .load           (load[g]),
           .load_keepalive (ld_keepalive),
           .load_crc16     (!ld_cell),
+          .load_timebase  (ld_sched || ld_keepalive),
           .load_hdr_top   (load_hdr_top),
           .load_flags     (load_flags),
           .load_payload   (load_payload),
@@ -500,26 +584,28 @@ module rsf_spr (
       .err      (arb_err)
   );
 
-  assign grant_action = head_action_q[ActionW*grant_plane+:ActionW];
-  assign grant_hdr    = head_hdr[RSF_HDR_BITS*grant_plane+:RSF_HDR_BITS];
-  assign grant_data   = head_data[RSF_CELL_BITS*grant_plane+:RSF_CELL_BITS];
+  assign grant_action  = head_action_q[ActionW*grant_plane+:ActionW];
+  assign grant_hdr     = head_hdr[RSF_HDR_BITS*grant_plane+:RSF_HDR_BITS];
+  assign grant_data    = head_data[RSF_CELL_BITS*grant_plane+:RSF_CELL_BITS];
 
   // Output stage toward rob and crd
   // The output registers take the granted head whenever the stage is free,
   // which keeps the arbiter off their enable. The valid flags say what counts.
-  assign out_load     = out_free;
-  assign out_valid_d  = (grant_any && (grant_action == ActData)) || (out_valid_q && !rob_rx_ready);
-  assign ctl_valid_d  = grant_any && (grant_action == ActCtrl);
+  assign out_load      = out_free;
+  assign out_valid_d   = (grant_any && (grant_action == ActData)) || (out_valid_q && !rob_rx_ready);
+  assign grant_close   = grant_data[RSF_CTL_CLOSE];
+  assign ctl_valid_d   = grant_any && (grant_action == ActCtrl) && !grant_close;
+  assign close_valid_d = grant_any && (grant_action == ActCtrl) && grant_close;
 
   rsf_preg #(
-      .WIDTH(2 + RSF_PLANE_W)
+      .WIDTH(3 + RSF_PLANE_W)
   ) u_out_ctrl (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    ({out_valid_d, ctl_valid_d, out_load ? grant_plane : out_plane_q}),
-      .q    ({out_valid_q, ctl_valid_q, out_plane_q}),
+      .d    ({out_valid_d, ctl_valid_d, close_valid_d, out_load ? grant_plane : out_plane_q}),
+      .q    ({out_valid_q, ctl_valid_q, close_valid_q, out_plane_q}),
       .err  (out_err)
   );
 
@@ -540,8 +626,11 @@ module rsf_spr (
   assign spr_ctl_rx_payload = out_data_q[RSF_CTL_BODY_W-1:0];
 
   // A control cell only leaves once the data cell ahead of it has been
-  // accepted by rob, so its stamp keeps the plane's order
-  assign spr_stamp_valid    = ctl_valid_q;
+  // accepted by rob, so its stamp keeps the plane's order. A close cell
+  // goes to rob alone.
+  assign spr_stamp_valid    = ctl_valid_q | close_valid_q;
+  assign spr_stamp_close    = close_valid_q;
+  assign spr_stamp_up_mask  = out_data_q[RSF_CTL_UPMASK_LO+:Planes];
   assign spr_stamp_src      = out_hdr_q[RSF_HDR_SRC_HI:RSF_HDR_SRC_LO];
   assign spr_stamp_plane    = out_plane_q;
   assign spr_stamp_ts       = out_hdr_q[RSF_HDR_TS_HI:RSF_HDR_TS_LO];
@@ -626,7 +715,7 @@ module rsf_spr (
   assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
                                    granted_err | (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
-                                   (|peer_mask_err);
+                                   (|peer_mask_err) | send_time_err | close_err;
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
   assign spr_chk[RSF_CHK_TVEC] = 1'b0;
   assign spr_chk[RSF_CHK_RELCMP] = 1'b0;

@@ -3,9 +3,10 @@
 // slot start cycle, and the choice travels down a short pipeline to the load
 // three cycles later. A slot carries its calendar's scheduled cell first,
 // then an urgent keepalive, the next cell of the credit packet in progress or
-// a control cell, or an idle keepalive. No slot is decided while rsf_cal
-// warns of a realignment or while its plane would still be sending at the
-// load, so every cell starts on the grid it was decided on.
+// a control cell, or an idle keepalive. A plane that is up but out of the
+// active mask carries only keepalives and its owed close cells. No slot is
+// decided while rsf_cal warns of a realignment or while its plane would still
+// be sending at the load, so every cell starts on the grid it was decided on.
 module rsf_spr_sel (
     input  wire        clk,
     input  wire        rst_n,
@@ -31,6 +32,9 @@ module rsf_spr_sel (
     input  wire [ 3:0] crd_ctl_peer,
     input  wire [ 3:0] crd_ctl_plane_mask,
     input  wire [ 3:0] plane_active,
+    input  wire [ 3:0] plane_up,
+    input  wire [ 3:0] close_any,
+    input  wire [15:0] close_peer,
     input  wire [ 3:0] tx_credit_avail,
     input  wire [ 3:0] tx_free,
     input  wire [ 3:0] tx_ka_due,
@@ -44,6 +48,7 @@ module rsf_spr_sel (
     output wire        ld_valid,
     output wire [ 1:0] ld_plane,
     output wire [ 1:0] ld_kind,
+    output wire        ld_close,
     output wire [ 5:0] ld_voq,
     output wire [11:0] ld_seq,
     output wire        sched_miss,
@@ -55,7 +60,8 @@ module rsf_spr_sel (
   `include "rsf_regs.vh"
 
   localparam integer KindW = 2;
-  localparam integer StageW = 2 + RSF_PLANE_W + KindW + RSF_VOQ_W + RSF_SEQ_W;
+  localparam integer StageW = 3 + RSF_PLANE_W + KindW + RSF_VOQ_W + RSF_SEQ_W;
+  localparam integer CloseBit = StageW - 3;
   localparam integer HoldW = 3;
   localparam [HoldW-1:0] EopHoldCycles = 3'd4;
   localparam integer DecisionLead = 1;
@@ -75,7 +81,7 @@ module rsf_spr_sel (
   localparam [RSF_PHASE_W-1:0] EarlyPhase1 = PrepPhase1 - 1'b1;
   localparam [RSF_PHASE_W-1:0] EarlyPhase2 = PrepPhase2 - 1'b1;
   localparam [RSF_PHASE_W-1:0] EarlyPhase3 = PrepPhase3 - 1'b1;
-  localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 6;
+  localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 7 + RSF_EP_W;
   localparam integer EntryValidBit = 6;
   localparam integer CtlWaitW = 3;
   localparam [CtlWaitW-1:0] CtlWaitMax = 3'd7;
@@ -98,6 +104,9 @@ module rsf_spr_sel (
   wire                          sched_path_q;
   wire                          data_path_q;
   wire                          ka_due_q;
+  wire                          close_want_q;
+  wire    [       RSF_EP_W-1:0] close_peer_q;
+  wire                          take_close;
   reg     [    RSF_PHASE_W-1:0] decide_phase;
   wire                          decide;
   wire                          credit_now;
@@ -169,6 +178,7 @@ module rsf_spr_sel (
   wire    [         StageW-1:0] stage_s4;
   wire                          valid_s1;
   wire                          pop_s1;
+  wire                          close_s1;
   wire    [    RSF_PLANE_W-1:0] plane_s1;
   wire    [          KindW-1:0] kind_s1;
   wire    [      RSF_VOQ_W-1:0] voq_s1;
@@ -275,7 +285,9 @@ module rsf_spr_sel (
         prep_sched_path,
         prep_data,
         tx_ka_due[prep_plane],
-        tx_ka_due[prep_plane] && rx_quiet[prep_plane]
+        tx_ka_due[prep_plane] && rx_quiet[prep_plane],
+        close_any[prep_plane] && plane_up[prep_plane] && !plane_active[prep_plane],
+        close_peer[RSF_EP_W*prep_plane+:RSF_EP_W]
       }),
       .q({
         prepped_q,
@@ -286,7 +298,9 @@ module rsf_spr_sel (
         sched_path_q,
         data_path_q,
         ka_due_q,
-        ka_urgent
+        ka_urgent,
+        close_want_q,
+        close_peer_q
       }),
       .err(err_vec[6])
   );
@@ -338,9 +352,13 @@ module rsf_spr_sel (
   // seven slots, which keeps control at no more than one slot in eight under
   // full load and still bounds its wait.
   assign ctl_urgent = (ctl_wait_q == CtlWaitMax);
-  assign take_ka = can_send && (ka_urgent || (ka_due_q && !want_ctl && !want_data));
+  assign take_ka = can_send && (ka_urgent || (ka_due_q && !want_ctl && !want_data && !close_want_q));
   assign take_ctl = can_send && !ka_urgent && want_ctl && (!want_data || ctl_urgent);
   assign take_data = can_send && !ka_urgent && want_data && !(want_ctl && ctl_urgent);
+
+  // Data and crd's control cells need an active plane, so a close never
+  // meets them in one slot
+  assign take_close = can_send && !ka_urgent && close_want_q;
 
   assign ctl_wait_d = (!crd_ctl_valid || take_ctl) ? {CtlWaitW{1'b0}} :
                       (want_ctl && take_data) ? ctl_wait_q + 1'b1 : ctl_wait_q;
@@ -362,7 +380,7 @@ module rsf_spr_sel (
       kind_d = RSF_KIND_SCHED;
     end else if (take_ka) begin
       kind_d = RSF_KIND_KEEPALIVE;
-    end else if (take_ctl) begin
+    end else if (take_ctl || take_close) begin
       kind_d = RSF_KIND_CTRL;
     end else begin
       kind_d = RSF_KIND_CREDIT;
@@ -399,11 +417,12 @@ module rsf_spr_sel (
 
   // Pipeline to the load
   assign stage_s1_next = {
-    take_sched | take_ka | take_ctl | take_data,
+    take_sched | take_ka | take_ctl | take_data | take_close,
     take_sched | take_data,
+    take_close,
     plane,
     kind_d,
-    take_sched ? sched_voq_q : pkt_voq_q,
+    take_sched ? sched_voq_q : take_close ? {close_peer_q, {RSF_CLASS_W{1'b0}}} : pkt_voq_q,
     pkt_seq_q
   };
 
@@ -419,7 +438,7 @@ module rsf_spr_sel (
       .err  (err_vec[0])
   );
 
-  assign {valid_s1, pop_s1, plane_s1, kind_s1, voq_s1, seq_s1} = stage_s1;
+  assign {valid_s1, pop_s1, close_s1, plane_s1, kind_s1, voq_s1, seq_s1} = stage_s1;
   assign sched_s1 = pop_s1 && (kind_s1 == RSF_KIND_SCHED);
 
   // Scheduled sequence per flow, read and written back in the pop cycle.
@@ -484,11 +503,14 @@ module rsf_spr_sel (
   assign plane_s3 = stage_s3[RSF_SEQ_W+RSF_VOQ_W+KindW+:RSF_PLANE_W];
   assign sched_s2 = stage_s2[StageW-2] && (stage_s2[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_SCHED);
   assign sched_s3 = stage_s3[StageW-2] && (stage_s3[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_SCHED);
-  assign ctl_s2 = stage_s2[StageW-1] && (stage_s2[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
-  assign ctl_s3 = stage_s3[StageW-1] && (stage_s3[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
-  assign ctl_s4 = stage_s4[StageW-1] && (stage_s4[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
+  assign ctl_s2 = stage_s2[StageW-1] && !stage_s2[CloseBit] &&
+                  (stage_s2[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
+  assign ctl_s3 = stage_s3[StageW-1] && !stage_s3[CloseBit] &&
+                  (stage_s3[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
+  assign ctl_s4 = stage_s4[StageW-1] && !stage_s4[CloseBit] &&
+                  (stage_s4[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
 
-  assign {ld_valid, pop_s4, ld_plane, ld_kind, ld_voq, ld_seq} = stage_s4;
+  assign {ld_valid, pop_s4, ld_close, ld_plane, ld_kind, ld_voq, ld_seq} = stage_s4;
 
   // Pops in the slot start cycle
   assign spr_pop_valid = pop_s1;
@@ -496,7 +518,8 @@ module rsf_spr_sel (
   assign spr_pop_tag = plane_s1;
 
   // A control cell stays claimed from its decision until the load
-  assign ctl_busy = (valid_s1 && (kind_s1 == RSF_KIND_CTRL)) || ctl_s2 || ctl_s3 || ctl_s4;
+  assign ctl_busy = (valid_s1 && !close_s1 && (kind_s1 == RSF_KIND_CTRL)) || ctl_s2 || ctl_s3 ||
+                    ctl_s4;
 
   // Scheduled packets in progress, learnt from the EOP of each returned cell
   assign sched_return = pop_s4 && (ld_kind == RSF_KIND_SCHED) && ing_cell_valid;

@@ -15,11 +15,13 @@ module rsf_spr_tx (
     input  wire [ 15:0] csr_ka_period,
     input  wire [ 15:0] csr_ka_timeout,
     input  wire [ 23:0] cal_stamp,
+    input  wire [ 23:0] send_stamp,
     input  wire         pl_tx_credit,
     input  wire         link_restart,
     input  wire         load,
     input  wire         load_keepalive,
     input  wire         load_crc16,
+    input  wire         load_timebase,
     input  wire [ 23:0] load_hdr_top,
     input  wire [  7:0] load_flags,
     input  wire [511:0] load_payload,
@@ -69,6 +71,8 @@ module rsf_spr_tx (
   wire [        FlagsW-1:0] flags_q;
   wire [      StampHiW-1:0] stamp_hi_q;
   wire [      StampHiW-1:0] stamp_hi_next;
+  wire                      timebase_q;
+  wire [      RSF_TS_W-1:0] stamp_now;
   wire [               7:0] crc_d;
   reg  [        ShiftW-1:0] shift_q;
   wire [RSF_LINK_CRD_W-1:0] credit_q;
@@ -132,20 +136,22 @@ module rsf_spr_tx (
   assign tx_free = !busy_q || (beat_q >= FreeBeat);
   assign payload_next = busy_q && (beat_q != {BeatW{1'b0}}) && (beat_q != LastBeat);
 
-  // The high byte of the stamp leaves a cycle before the timebase shows it.
+  // Scheduled cells and keepalives are stamped from the timebase, credit and
+  // control cells from the send time. The high byte of the stamp leaves a cycle before the clock shows it.
   // Only a timebase load or realignment in that cycle makes it differ.
-  assign stamp_hi_next = cal_stamp[RSF_TS_W-1:StampLoW] + (&cal_stamp[StampLoW-1:0]);
+  assign stamp_now = (load ? load_timebase : timebase_q) ? cal_stamp : send_stamp;
+  assign stamp_hi_next = stamp_now[RSF_TS_W-1:StampLoW] + (&stamp_now[StampLoW-1:0]);
 
   // Header fields
   rsf_preg #(
-      .WIDTH(HdrTopW + FlagsW + StampHiW + 1)
+      .WIDTH(HdrTopW + FlagsW + StampHiW + 2)
   ) u_hdr (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (load),
-      .d    ({load_hdr_top, load_flags, stamp_hi_next, load_crc16}),
-      .q    ({hdr_top_q, flags_q, stamp_hi_q, crc16_q}),
+      .d    ({load_hdr_top, load_flags, stamp_hi_next, load_crc16, load_timebase}),
+      .q    ({hdr_top_q, flags_q, stamp_hi_q, crc16_q, timebase_q}),
       .err  (err_vec[2])
   );
 
@@ -153,7 +159,7 @@ module rsf_spr_tx (
   rsf_crc8 #(
       .DATA_W(RSF_HDR_CRC_DATA_W)
   ) u_crc8 (
-      .data({hdr_top_q, stamp_hi_q, cal_stamp[StampLoW-1:0], flags_q}),
+      .data({hdr_top_q, stamp_hi_q, stamp_now[StampLoW-1:0], flags_q}),
       .lat (sm_latent),
       .crc (crc_d)
   );
@@ -209,7 +215,7 @@ module rsf_spr_tx (
     if (load) begin
       beat_data = {load_hdr_top, stamp_hi_next};
     end else if (beat0) begin
-      beat_data = {cal_stamp[StampLoW-1:0], flags_q, crc_d};
+      beat_data = {stamp_now[StampLoW-1:0], flags_q, crc_d};
     end else if (crc_out) begin
       beat_data = {crc_last, shift_q[HalfW-1:0]};
     end else if (payload_next) begin

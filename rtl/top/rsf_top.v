@@ -146,6 +146,8 @@ module rsf_top (
   wire [                      RSF_EP_W-1:0] spr_stamp_src;
   wire [                   RSF_PLANE_W-1:0] spr_stamp_plane;
   wire [                      RSF_TS_W-1:0] spr_stamp_ts;
+  wire                                      spr_stamp_close;
+  wire [                RSF_NUM_PLANES-1:0] spr_stamp_up_mask;
   wire [                RSF_NUM_PLANES-1:0] spr_plane_up;
   wire [                RSF_NUM_PLANES-1:0] spr_plane_rx_mask;
   wire [                RSF_NUM_PLANES-1:0] spr_plane_active;
@@ -363,6 +365,8 @@ module rsf_top (
       .spr_stamp_src       (spr_stamp_src),
       .spr_stamp_plane     (spr_stamp_plane),
       .spr_stamp_ts        (spr_stamp_ts),
+      .spr_stamp_close     (spr_stamp_close),
+      .spr_stamp_up_mask   (spr_stamp_up_mask),
       .spr_plane_up        (spr_plane_up),
       .spr_plane_rx_mask   (spr_plane_rx_mask),
       .spr_plane_active    (spr_plane_active),
@@ -466,6 +470,8 @@ module rsf_top (
       .spr_stamp_src       (spr_stamp_src),
       .spr_stamp_plane     (spr_stamp_plane),
       .spr_stamp_ts        (spr_stamp_ts),
+      .spr_stamp_close     (spr_stamp_close),
+      .spr_stamp_up_mask   (spr_stamp_up_mask),
       .spr_plane_up        (spr_plane_up),
       .crd_peer_upd_valid  (crd_peer_upd_valid),
       .crd_peer_upd_peer   (crd_peer_upd_peer),

@@ -655,6 +655,8 @@ class rob_env;
     vif.spr_stamp_src = '0;
     vif.spr_stamp_plane = '0;
     vif.spr_stamp_ts = '0;
+    vif.spr_stamp_close = 0;
+    vif.spr_stamp_up_mask = '1;
     vif.spr_plane_up = '1;
     vif.crd_peer_upd_valid = 0;
     vif.crd_peer_upd_peer = '0;

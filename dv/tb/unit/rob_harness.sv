@@ -21,6 +21,8 @@ module rob_harness (
       .spr_stamp_src       (bus.spr_stamp_src),
       .spr_stamp_plane     (bus.spr_stamp_plane),
       .spr_stamp_ts        (bus.spr_stamp_ts),
+      .spr_stamp_close     (bus.spr_stamp_close),
+      .spr_stamp_up_mask   (bus.spr_stamp_up_mask),
       .spr_plane_up        (bus.spr_plane_up),
       .crd_peer_upd_valid  (bus.crd_peer_upd_valid),
       .crd_peer_upd_peer   (bus.crd_peer_upd_peer),

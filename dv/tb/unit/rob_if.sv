@@ -19,6 +19,8 @@ interface rob_if (
   logic [  3:0] spr_stamp_src;
   logic [  1:0] spr_stamp_plane;
   logic [ 23:0] spr_stamp_ts;
+  logic         spr_stamp_close;
+  logic [  3:0] spr_stamp_up_mask;
   logic [  3:0] spr_plane_up;
   logic         crd_peer_upd_valid;
   logic [  3:0] crd_peer_upd_peer;
