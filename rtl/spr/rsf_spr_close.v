@@ -27,9 +27,10 @@ module rsf_spr_close (
 
   wire    [Planes*Peers-1:0] owed_q;
   reg     [Planes*Peers-1:0] owed_d;
-  reg     [    RSF_EP_W-1:0] lowest [0:Planes-1];
+  reg     [    RSF_EP_W-1:0] lowest     [0:Planes-1];
   integer                    plane;
-  integer                    peer;
+  integer                    scan_plane;
+  integer                    scan_peer;
 
   // No data leaves in the quiet period, so nothing needs closing then
   always @* begin
@@ -62,11 +63,11 @@ module rsf_spr_close (
 
   // Lowest owed peer per plane
   always @* begin
-    for (plane = 0; plane < Planes; plane = plane + 1) begin
-      lowest[plane] = {RSF_EP_W{1'b0}};
-      for (peer = Peers - 1; peer >= 0; peer = peer - 1) begin
-        if (owed_q[plane*Peers+peer]) begin
-          lowest[plane] = peer[RSF_EP_W-1:0];
+    for (scan_plane = 0; scan_plane < Planes; scan_plane = scan_plane + 1) begin
+      lowest[scan_plane] = {RSF_EP_W{1'b0}};
+      for (scan_peer = Peers - 1; scan_peer >= 0; scan_peer = scan_peer - 1) begin
+        if (owed_q[scan_plane*Peers+scan_peer]) begin
+          lowest[scan_plane] = scan_peer[RSF_EP_W-1:0];
         end
       end
     end
