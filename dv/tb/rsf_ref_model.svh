@@ -374,6 +374,8 @@ class rsf_ref_model;
     if (restart) announced[peer][ep] = 1;
     else if (announced[peer][ep]) quiet[peer] = 0;
     if (src_refused[ep][peer]) return 0;
+    // A close cell goes to the resequencer alone and never meets the control sequence check
+    if (payload[RSF_CTL_CLOSE]) return 0;
     note_ctl_order(ep, peer, h.seq, restart, plane, now);
     if (quiet[ep] && !restart) return 0;
 

@@ -50,6 +50,8 @@ module tb_top;
   tb_spr_credit_restart_sweep u_spr_credit_restart_sweep ();
   tb_top_ing_disable_mid_packet u_top_ing_disable_mid_packet ();
   tb_top_spr_gc_first u_top_spr_gc_first ();
+  tb_top_rob_loss_step_back u_top_rob_loss_step_back ();
+  tb_top_rob_loss_mask_close u_top_rob_loss_mask_close ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -100,6 +102,8 @@ module tb_top;
     known |= (chosen == "spr_credit_restart_sweep");
     known |= (chosen == "top_ing_disable_mid_packet");
     known |= (chosen == "top_spr_gc_first");
+    known |= (chosen == "top_rob_loss_step_back");
+    known |= (chosen == "top_rob_loss_mask_close");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

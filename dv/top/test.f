@@ -47,3 +47,5 @@ dv/top/top_ing_disable_mid_packet/tb_top_ing_disable_mid_packet.sv
 dv/top/top_spr_gc_first/tb_top_spr_gc_first.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
+dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
+dv/top/top_rob_loss_mask_close/tb_top_rob_loss_mask_close.sv
