@@ -168,6 +168,24 @@ goes out while a guaranteed window waits.
        the same source to other peers, and all other traffic, is still
        delivered.
      - ``top_dead_peer``
+   * - A peer falls silent (its control cells toward the source are dropped
+       by the plane model) until the source counts it lost and flushes, and
+       its next control cell arrives while the flush still runs, three times
+       with ``REFRESH`` of 320 to 400 and packets of 1,024 to 2,048 bytes.
+       Every flow sends each packet from its SOP cell on, and ``ING_FLUSH``
+       grows by exactly the cells of the packets for the peer that never
+       arrive.
+     - ``top_flush_loss_ends``
+   * - Two sources keep 200 cells queued in both GC classes toward one
+       destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
+       planes of 30 cycles. Over 60,000 cycles the class with quantum 16
+       gets 0.80 of the granted cells, within 0.06.
+     - ``top_drr_quantum``
+   * - One flow of single-cell packets on planes of 50 cycles moves at least
+       480 cells in 6,000 cycles, first with its real backlog and then with
+       the plane model raising the reported backlog to 3,000, beyond what
+       the 2,048-cell buffer can hold.
+     - ``top_big_backlog``
    * - A peer that falls silent is counted lost after six refresh ticks of
        ``REFRESH - 63`` cycles, and no earlier than five. Every window of it
        that held credit sends rob a sync to its limit, the credit goes back to
@@ -358,6 +376,11 @@ Traffic and throughput
        The flushed packets and the refused cells are counted, and then the
        plane mask is narrowed with traffic running and nothing lost.
      - ``top_changes``
+   * - One GC and one BE VOQ toward one destination fill while its control
+       cells are held, BE first, and then again with both GC and both BE
+       classes. No BE packet is chosen while a queued GC packet was covered
+       by credit the source held before the packet ahead of it started.
+     - ``top_gc_before_be``
 
 Planes
 ======
@@ -638,6 +661,12 @@ Registers and reset
        ``s_axis_tready`` stays low while disabled, and traffic resumes after
        enable.
      - ``top_ep_reset``, ``top_peer_reset``, ``top_sync_drain``
+   * - ``CTRL.ENABLE`` is cleared while a packet to a peer is half sent and
+       set again 10 to 2,000 cycles later. Packets taken before the clear may
+       be lost, but every packet offered afterwards is taken within 22,528
+       cycles of the end of the quiet period and delivered whole, and every
+       class carries traffic to the peer again.
+     - ``top_disable_mid_packet``
 
 Safety
 ======

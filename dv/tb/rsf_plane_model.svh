@@ -47,6 +47,24 @@ class rsf_plane_model;
   bit log_out;
   longint out_times[TB_NUM_EP][TB_NUM_EP][$];
 
+  // Cells from each endpoint in the order they entered, with the cycle of beat 0, kept while
+  // log_in[ep] is set. A test drains the queues itself.
+  bit log_in[TB_NUM_EP];
+  rsf_cell in_log[TB_NUM_EP][$];
+  longint in_log_start[TB_NUM_EP][$];
+
+  // Control cells from src to dst are dropped on the way in while ctrl_hold[src][dst] is set. The
+  // newest one is kept, so that a test can end the silence with it at a cycle of its choice.
+  bit ctrl_hold[TB_NUM_EP][TB_NUM_EP];
+  longint ctrl_held[TB_NUM_EP][TB_NUM_EP];
+  rsf_cell ctrl_held_last[TB_NUM_EP][TB_NUM_EP];
+  longint ctrl_held_start[TB_NUM_EP][TB_NUM_EP];
+
+  // A non-negative backlog_report[src][dst][c] replaces the backlog of every request from src to
+  // dst for class c whose backlog is not zero, as a source with a deeper queue would report it
+  int backlog_report[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
+  longint backlog_rewrites;
+
   // Endpoint to plane
   int in_beat[TB_NUM_EP];
   bit [63:0] in_hdr[TB_NUM_EP];
@@ -77,6 +95,7 @@ class rsf_plane_model;
       link_to_ep[e]   = 1;
       link_from_ep[e] = 1;
     end
+    foreach (backlog_report[s, d, c]) backlog_report[s][d][c] = -1;
   endfunction
 
   // Endpoint to plane direction
@@ -233,6 +252,10 @@ class rsf_plane_model;
     item.payload = in_payload[ep];
     item.in_plane = index;
     dst = item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO];
+    if (log_in[ep]) begin
+      in_log[ep].push_back(item);
+      in_log_start[ep].push_back(in_start[ep]);
+    end
     if (!link_ok(ep)) begin
       void'(sb.link_check(index, ep, item));
       sb.trace("dead", index, item, now);
@@ -252,6 +275,15 @@ class rsf_plane_model;
     if (action == 2) begin
       item.hdr[RSF_HDR_SEQ_LO] = !item.hdr[RSF_HDR_SEQ_LO];
       item.corrupted = 1;
+    end
+    if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CTRL && dst < TB_NUM_EP) begin
+      if (ctrl_hold[ep][dst]) begin
+        ctrl_held[ep][dst]++;
+        ctrl_held_last[ep][dst]  = item;
+        ctrl_held_start[ep][dst] = in_start[ep];
+        return;
+      end
+      rewrite_backlog(ep, dst, item);
     end
     if (dst >= TB_NUM_EP) begin
       misrouted++;
@@ -304,6 +336,33 @@ class rsf_plane_model;
       end
     end
     if (log_out && h.kind != RSF_KIND_KEEPALIVE) out_times[ep][h.src].push_back(now);
+  endfunction
+
+  // Ends the hold of control cells from src to dst. With deliver set, the newest held cell goes on
+  // toward dst at once, behind the cells already queued there.
+  function void resume_ctrl(int src, int dst, bit deliver, longint now);
+    rsf_cell item = ctrl_held_last[src][dst];
+    ctrl_hold[src][dst] = 0;
+    ctrl_held_last[src][dst] = null;
+    if (!deliver || item == null || !link_out_ok(dst)) return;
+    item.ready = now;
+    out_queue[dst].push_back(item);
+  endfunction
+
+  // The request lanes are rewritten before the cell is queued, so the destination and the model
+  // both see the reported backlog. The CRC-16 is computed again.
+  function void rewrite_backlog(int src, int dst, rsf_cell item);
+    bit changed = 0;
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      rsf_ctl_lane_t lane = rsf_decode_lane(item.payload, c);
+      if (backlog_report[src][dst][c] < 0 || !lane.req_valid || lane.backlog == 0) continue;
+      item.payload[c*RSF_CTL_LANE_W+RSF_CTL_REQ_BACKLOG_LO+:RSF_BACKLOG_W] =
+          RSF_BACKLOG_W'(backlog_report[src][dst][c]);
+      changed = 1;
+    end
+    if (!changed) return;
+    item.payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(item.payload);
+    backlog_rewrites++;
   endfunction
 
   // A credit cell that is not the last of its packet is on the wire from ep

@@ -795,6 +795,38 @@ module rsf_tb_harness;
     $display("committed %0x to %04x at the boundary near cycle %0d", value, addr, boundary);
   endtask
 
+  // Control cells from src to dst dropped on every plane until release_ctrl
+  function automatic void hold_ctrl(int src, int dst);
+    for (int p = 0; p < TB_NUM_PLANES; p++) plane[p].ctrl_hold[src][dst] = 1;
+  endfunction
+
+  // Ends the hold. Only the newest held cell of all planes goes on, so the silence ends within
+  // one plane transit of now.
+  function automatic void release_ctrl(int src, int dst);
+    int newest = -1;
+    for (int p = 0; p < TB_NUM_PLANES; p++)
+    if (plane[p].ctrl_held_last[src][dst] != null &&
+        (newest < 0 || plane[p].ctrl_held_start[src][dst] > plane[newest].ctrl_held_start[src][dst]))
+      newest = p;
+    for (int p = 0; p < TB_NUM_PLANES; p++) plane[p].resume_ctrl(src, dst, p == newest, cycle);
+  endfunction
+
+  // Cells ep has sent on any plane since the last call, oldest first by the cycle of beat 0
+  function automatic void take_sent(int ep, ref rsf_cell cells[$], ref longint starts[$]);
+    cells.delete();
+    starts.delete();
+    forever begin
+      int first = -1;
+      for (int p = 0; p < TB_NUM_PLANES; p++)
+      if (plane[p].in_log[ep].size() != 0 &&
+          (first < 0 || plane[p].in_log_start[ep][0] < plane[first].in_log_start[ep][0]))
+        first = p;
+      if (first < 0) return;
+      cells.push_back(plane[first].in_log[ep].pop_front());
+      starts.push_back(plane[first].in_log_start[ep].pop_front());
+    end
+  endfunction
+
   // Test selection for the shared top-level build
   function automatic bit selected(string name);
     string chosen;

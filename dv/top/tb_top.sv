@@ -46,6 +46,11 @@ module tb_top;
   tb_top_plane_oneway_sched_keepalive u_top_plane_oneway_sched_keepalive ();
   tb_top_plane_rx_filter u_top_plane_rx_filter ();
   tb_top_sched_plane_down u_top_sched_plane_down ();
+  tb_top_disable_mid_packet u_top_disable_mid_packet ();
+  tb_top_flush_loss_ends u_top_flush_loss_ends ();
+  tb_top_gc_before_be u_top_gc_before_be ();
+  tb_top_drr_quantum u_top_drr_quantum ();
+  tb_top_big_backlog u_top_big_backlog ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -92,6 +97,11 @@ module tb_top;
     known |= (chosen == "top_plane_oneway_sched_keepalive");
     known |= (chosen == "top_plane_rx_filter");
     known |= (chosen == "top_sched_plane_down");
+    known |= (chosen == "top_disable_mid_packet");
+    known |= (chosen == "top_flush_loss_ends");
+    known |= (chosen == "top_gc_before_be");
+    known |= (chosen == "top_drr_quantum");
+    known |= (chosen == "top_big_backlog");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -41,5 +41,10 @@ dv/top/top_plane_link_credit_restart/tb_top_plane_link_credit_restart.sv
 dv/top/top_plane_oneway_sched_keepalive/tb_top_plane_oneway_sched_keepalive.sv
 dv/top/top_plane_rx_filter/tb_top_plane_rx_filter.sv
 dv/top/top_sched_plane_down/tb_top_sched_plane_down.sv
+dv/top/top_disable_mid_packet/tb_top_disable_mid_packet.sv
+dv/top/top_flush_loss_ends/tb_top_flush_loss_ends.sv
+dv/top/top_gc_before_be/tb_top_gc_before_be.sv
+dv/top/top_drr_quantum/tb_top_drr_quantum.sv
+dv/top/top_big_backlog/tb_top_big_backlog.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
