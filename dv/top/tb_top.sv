@@ -52,6 +52,11 @@ module tb_top;
   tb_top_spr_gc_first u_top_spr_gc_first ();
   tb_top_rob_loss_step_back u_top_rob_loss_step_back ();
   tb_top_rob_loss_mask_close u_top_rob_loss_mask_close ();
+  tb_top_disable_mid_packet u_top_disable_mid_packet ();
+  tb_top_flush_loss_ends u_top_flush_loss_ends ();
+  tb_top_gc_before_be u_top_gc_before_be ();
+  tb_top_drr_quantum u_top_drr_quantum ();
+  tb_top_big_backlog u_top_big_backlog ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -104,6 +109,11 @@ module tb_top;
     known |= (chosen == "top_spr_gc_first");
     known |= (chosen == "top_rob_loss_step_back");
     known |= (chosen == "top_rob_loss_mask_close");
+    known |= (chosen == "top_disable_mid_packet");
+    known |= (chosen == "top_flush_loss_ends");
+    known |= (chosen == "top_gc_before_be");
+    known |= (chosen == "top_drr_quantum");
+    known |= (chosen == "top_big_backlog");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

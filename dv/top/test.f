@@ -45,6 +45,11 @@ dv/top/rob_late_double/tb_rob_late_double.sv
 dv/top/spr_credit_restart_sweep/tb_spr_credit_restart_sweep.sv
 dv/top/top_ing_disable_mid_packet/tb_top_ing_disable_mid_packet.sv
 dv/top/top_spr_gc_first/tb_top_spr_gc_first.sv
+dv/top/top_disable_mid_packet/tb_top_disable_mid_packet.sv
+dv/top/top_flush_loss_ends/tb_top_flush_loss_ends.sv
+dv/top/top_gc_before_be/tb_top_gc_before_be.sv
+dv/top/top_drr_quantum/tb_top_drr_quantum.sv
+dv/top/top_big_backlog/tb_top_big_backlog.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
