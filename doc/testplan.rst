@@ -411,6 +411,19 @@ Planes
    * - Two endpoints send scheduled traffic one way only on plane 2. The
        plane never goes down.
      - ``top_plane_oneway_sched_keepalive``
+   * - The active plane mask drops a plane of 190 to 200 cycles, with the
+       others at 20 to 30 cycles, at one boundary on every endpoint under
+       full credit traffic, and takes it back, three times. Every packet is
+       delivered.
+     - ``top_mask_slow_plane``
+   * - Plane 1 delivers nothing to endpoint 2, while link credits still
+       flow, until the endpoint takes the plane down, once for each of 18
+       ``KA_TIMEOUT`` values from 1,024 to 1,041. A model of the link credit
+       count on the pins (saturating at 2, cleared at the down) sees no cell
+       start without a credit. Because the down cycle is only known to
+       within 2 cycles from the pins, a start counts as wrong only when the
+       count is zero at both ends of that range.
+     - ``top_link_credit_sweep``
 
 Recovery and restarts
 ---------------------
@@ -588,6 +601,32 @@ integrated.
        traffic keeps its throughput, scheduled drops are counted and
        ``s_axis_tready`` is never held.
      - ``top_sched_plane_down``
+   * - Six pulses, each 100 to 3,000 cycles late, step every timebase back
+       while credit packets of 64 to 1,500 bytes flow both ways at full rate
+       on planes of 20 to 200 cycles. Every packet is delivered.
+     - ``top_late_pulses``
+   * - A locked endpoint is armed with a new ``TB_LOAD`` and the next pulse
+       comes one cycle early, and for another endpoint one cycle late. The
+       grid does not move and no interrupt is raised. Every stamp after the
+       expected boundary equals ``TB_LOAD`` plus the cycles since that
+       boundary, and lies 4p + 4 cycles after a slot start on plane p.
+       ``TB_NOW`` agrees within 4 cycles.
+     - ``top_armed_load_grid``
+   * - The lock puts the wrap of ``cal_time[23:0]`` three superframes and
+       5,000 cycles later, and single-cell scheduled cells fill 7 of every
+       8 slots. Cells due within 8 cycles of the wrap are released, every
+       cell leaves at stamp + D, and no bound checker fires.
+     - ``top_sched_stamp_wrap``
+   * - With ``VOQ_CAP`` at 4,095 and peers that hold ``m_axis``, credit
+       packets leave 2,046 cells in the cell buffer. A credit packet with a
+       16-byte last cell follows, then a 64-byte scheduled packet. The
+       scheduled packet is never held at the port for more than 16 cycles.
+     - ``top_sched_behind_full``
+   * - Single-cell scheduled packets from endpoint 0 to endpoint 1 in 4 of
+       every 8 slots of every plane, at D = 1,024, while eight pulses come
+       21 to 1,500 cycles early. Every cell that entered a plane is either
+       released or counted once in the scheduled drop counters of endpoint 1.
+     - ``top_sched_late_count``
 
 Registers and reset
 ===================
@@ -663,6 +702,11 @@ Safety
        unit's uncorrectable or parity bit is set in ``FAULT_STATUS``, and
        both host ports and the plane transmitters stay inactive.
      - ``top_ram_fault``
+   * - With a beat held on ``m_axis`` and packets offered on ``s_axis``,
+       ``latent_fault`` is raised on a fail-silent endpoint. In the first
+       cycle with ``fault`` high, ``s_axis_tready``, ``m_axis_tvalid`` and
+       ``pl_tx_valid`` are all low.
+     - ``top_fail_silent_valid``
    * - Two bits are flipped in a middle cell of a packet, once in the cell
        buffer and once in the resequencing memory. Each packet is dropped
        whole and counted (``ING_UNCORR`` and a reassembly gap, or

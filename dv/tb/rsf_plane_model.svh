@@ -47,6 +47,15 @@ class rsf_plane_model;
   bit log_out;
   longint out_times[TB_NUM_EP][TB_NUM_EP][$];
 
+  // Beat-0 cycle and header of every cell from each endpoint, kept while log_in is set
+  bit log_in;
+  longint in_times[TB_NUM_EP][$];
+  bit [63:0] in_hdrs[TB_NUM_EP][$];
+
+  // Cells toward a muted endpoint are lost in the plane, while link credits keep flowing both ways
+  bit out_mute[TB_NUM_EP];
+  longint muted_cells;
+
   // Endpoint to plane
   int in_beat[TB_NUM_EP];
   bit [63:0] in_hdr[TB_NUM_EP];
@@ -233,6 +242,10 @@ class rsf_plane_model;
     item.payload = in_payload[ep];
     item.in_plane = index;
     dst = item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO];
+    if (log_in) begin
+      in_times[ep].push_back(in_start[ep]);
+      in_hdrs[ep].push_back(item.hdr);
+    end
     if (!link_ok(ep)) begin
       void'(sb.link_check(index, ep, item));
       sb.trace("dead", index, item, now);
@@ -273,6 +286,11 @@ class rsf_plane_model;
   endfunction
 
   function void transmit(int ep, longint now);
+    if (out_mute[ep]) begin
+      muted_cells += out_queue[ep].size();
+      foreach (out_queue[ep][i]) sb.link_lost(index, out_queue[ep][i], "output muted");
+      out_queue[ep].delete();
+    end
     if (out_cell[ep] == null && out_queue[ep].size() > 0 && link_out_ok(
             ep
         ) && out_credit[ep] > 0 && out_queue[ep][0].ready <= now) begin

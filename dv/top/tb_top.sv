@@ -47,6 +47,15 @@ module tb_top;
   tb_top_plane_rx_filter u_top_plane_rx_filter ();
   tb_top_sched_plane_down u_top_sched_plane_down ();
 
+  tb_top_late_pulses u_top_late_pulses ();
+  tb_top_mask_slow_plane u_top_mask_slow_plane ();
+  tb_top_armed_load_grid u_top_armed_load_grid ();
+  tb_top_fail_silent_valid u_top_fail_silent_valid ();
+  tb_top_link_credit_sweep u_top_link_credit_sweep ();
+  tb_top_sched_stamp_wrap u_top_sched_stamp_wrap ();
+  tb_top_sched_behind_full u_top_sched_behind_full ();
+  tb_top_sched_late_count u_top_sched_late_count ();
+
   // An unknown test name would otherwise idle until the watchdog
   initial begin
     string chosen;
@@ -92,6 +101,14 @@ module tb_top;
     known |= (chosen == "top_plane_oneway_sched_keepalive");
     known |= (chosen == "top_plane_rx_filter");
     known |= (chosen == "top_sched_plane_down");
+    known |= (chosen == "top_late_pulses");
+    known |= (chosen == "top_mask_slow_plane");
+    known |= (chosen == "top_armed_load_grid");
+    known |= (chosen == "top_fail_silent_valid");
+    known |= (chosen == "top_link_credit_sweep");
+    known |= (chosen == "top_sched_stamp_wrap");
+    known |= (chosen == "top_sched_behind_full");
+    known |= (chosen == "top_sched_late_count");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -41,5 +41,13 @@ dv/top/top_plane_link_credit_restart/tb_top_plane_link_credit_restart.sv
 dv/top/top_plane_oneway_sched_keepalive/tb_top_plane_oneway_sched_keepalive.sv
 dv/top/top_plane_rx_filter/tb_top_plane_rx_filter.sv
 dv/top/top_sched_plane_down/tb_top_sched_plane_down.sv
+dv/top/top_late_pulses/tb_top_late_pulses.sv
+dv/top/top_mask_slow_plane/tb_top_mask_slow_plane.sv
+dv/top/top_armed_load_grid/tb_top_armed_load_grid.sv
+dv/top/top_fail_silent_valid/tb_top_fail_silent_valid.sv
+dv/top/top_link_credit_sweep/tb_top_link_credit_sweep.sv
+dv/top/top_sched_stamp_wrap/tb_top_sched_stamp_wrap.sv
+dv/top/top_sched_behind_full/tb_top_sched_behind_full.sv
+dv/top/top_sched_late_count/tb_top_sched_late_count.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
