@@ -65,6 +65,15 @@ class rsf_plane_model;
   int backlog_report[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
   longint backlog_rewrites;
 
+  // Beat-0 cycle and header of every cell from each endpoint, kept while log_headers is set
+  bit log_headers;
+  longint in_times[TB_NUM_EP][$];
+  bit [63:0] in_hdrs[TB_NUM_EP][$];
+
+  // Cells toward a muted endpoint are lost in the plane, while link credits keep flowing both ways
+  bit out_mute[TB_NUM_EP];
+  longint muted_cells;
+
   // Endpoint to plane
   int in_beat[TB_NUM_EP];
   bit [63:0] in_hdr[TB_NUM_EP];
@@ -256,6 +265,10 @@ class rsf_plane_model;
       in_log[ep].push_back(item);
       in_log_start[ep].push_back(in_start[ep]);
     end
+    if (log_headers) begin
+      in_times[ep].push_back(in_start[ep]);
+      in_hdrs[ep].push_back(item.hdr);
+    end
     if (!link_ok(ep)) begin
       void'(sb.link_check(index, ep, item));
       sb.trace("dead", index, item, now);
@@ -305,6 +318,11 @@ class rsf_plane_model;
   endfunction
 
   function void transmit(int ep, longint now);
+    if (out_mute[ep]) begin
+      muted_cells += out_queue[ep].size();
+      foreach (out_queue[ep][i]) sb.link_lost(index, out_queue[ep][i], "output muted");
+      out_queue[ep].delete();
+    end
     if (out_cell[ep] == null && out_queue[ep].size() > 0 && link_out_ok(
             ep
         ) && out_credit[ep] > 0 && out_queue[ep][0].ready <= now) begin

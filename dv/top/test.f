@@ -50,6 +50,14 @@ dv/top/top_flush_loss_ends/tb_top_flush_loss_ends.sv
 dv/top/top_gc_before_be/tb_top_gc_before_be.sv
 dv/top/top_drr_quantum/tb_top_drr_quantum.sv
 dv/top/top_big_backlog/tb_top_big_backlog.sv
+dv/top/top_late_pulses/tb_top_late_pulses.sv
+dv/top/top_mask_slow_plane/tb_top_mask_slow_plane.sv
+dv/top/top_armed_load_grid/tb_top_armed_load_grid.sv
+dv/top/top_fail_silent_valid/tb_top_fail_silent_valid.sv
+dv/top/top_link_credit_sweep/tb_top_link_credit_sweep.sv
+dv/top/top_sched_stamp_wrap/tb_top_sched_stamp_wrap.sv
+dv/top/top_sched_behind_full/tb_top_sched_behind_full.sv
+dv/top/top_sched_late_count/tb_top_sched_late_count.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
