@@ -189,7 +189,11 @@ behaves as a reset of the endpoint seen from its peers, except that registers
 and counters keep their values. A packet that was started toward the fabric
 (its credit go is given, or its first cell is sent) is dropped whole: the
 cells it has not sent are flushed and counted in ``ING_FLUSH``. The packets
-queued behind it stay and are sent after the next enable.
+queued behind it stay and are sent after the next enable. A packet being
+delivered on ``m_axis`` is paused and finished after the next enable. Every
+plane goes down and raises ``PLANE_DOWN``. A credit pulse on
+``pl_rx_credit`` can still appear in the first cycle after the write's access
+phase, and none follows it.
 
 Plane links
 ===========
@@ -496,8 +500,11 @@ Grant scheduler
    new quantum, while the tokens alone are short of the grant its deficit
    allows, and after a completion grant that leaves demand and at least one
    unit of deficit. A window blocked by its window or by credit space ends
-   its turn without taking the quantum. Backlogged windows of one tier are therefore
-   granted cells in proportion to their quanta.
+   its turn without taking the quantum. Backlogged windows of one tier are
+   therefore granted cells in proportion to their quanta. A BE window is
+   visited only while no GC window waits for a visit or holds the turn, and
+   once after each GC visit that was blocked by its window or by credit
+   space.
 #. Grants are paced by a token bucket that gains ``DRAIN_RATE`` tokens per
    1,024 cycles, holds at most 64 and spends one per granted cell.
 
@@ -1331,7 +1338,9 @@ zero.
      - ``QUANTUM``
      - RW
      - 0x08081010
-     - 31:0, 8 bits per class at 8c+7:8c, in cells
+     - 31:0, 8 bits per class at 8c+7:8c, in cells. A class in use needs
+       at least 4 (one grant unit). With 0 the class is never granted and its
+       packets wait for good.
    * - 0x064
      - ``DRAIN_RATE``
      - RW
