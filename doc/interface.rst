@@ -1338,9 +1338,8 @@ zero.
      - ``QUANTUM``
      - RW
      - 0x08081010
-     - 31:0, 8 bits per class at 8c+7:8c, in cells. A class in use needs
-       at least 4 (one grant unit). With 0 the class is never granted and its
-       packets wait for good.
+     - 31:0, 8 bits per class at 8c+7:8c, in cells. The least useful value
+       is 1. With 0 the class is never granted and its packets wait for good.
    * - 0x064
      - ``DRAIN_RATE``
      - RW
