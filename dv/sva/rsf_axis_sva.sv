@@ -11,6 +11,7 @@ module rsf_axis_sva #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire kill,
     input wire tvalid,
     input wire tready,
     input wire [DATA_W-1:0] tdata,
@@ -26,11 +27,11 @@ module rsf_axis_sva #(
   wire [STREAM_W-1:0] stream = {tid, tdest};
   wire beat = tvalid && tready;
 
-  // Handshake
+  // Handshake. The fail-silent kill withdraws a beat in the cycle it rises.
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid || kill);
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> kill || $stable(
       {tdata, tkeep, tlast, tid, tdest, tuser}
   ));
   a_valid_known :

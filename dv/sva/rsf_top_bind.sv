@@ -8,6 +8,7 @@ bind rsf_top rsf_axis_sva #(
 ) u_s_axis_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .kill(1'b0),
     .tvalid(s_axis_tvalid),
     .tready(s_axis_tready),
     .tdata(s_axis_tdata),
@@ -27,6 +28,7 @@ bind rsf_top rsf_axis_sva #(
 ) u_m_axis_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .kill(sm_kill),
     .tvalid(m_axis_tvalid),
     .tready(m_axis_tready),
     .tdata(m_axis_tdata),
