@@ -126,6 +126,7 @@ rsf_csr csr (
     .rsm_pkt_out_evt     (1'b0),
     .ecc_corr_evt        (1'b0),
     .drop_evt            (32'h0),
+    .drop_twice          (32'h0),
     .sm_fault            (1'b0),
     .sm_fault_status     (56'h0),
     .sm_latent           (1'b0)

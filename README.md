@@ -84,23 +84,23 @@ on the final RTL described below the known issues.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.77 to 4.83 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.91 Gb/s and is below 4 Gb/s in 75 of 360 windows | `make test` |
-| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.48 Gb/s into the sink | `make test` |
-| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.0% | `make test` |
-| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,523 cells checked, worst deviation 0 cycles | `make test` |
-| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,457 cells checked, worst deviation 0 cycles, with cells in flight across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 9,919 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,967 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,136 cycles | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 4,223 cycles (missed, 2,559 on the previous release), no scheduled cell outside its calendar slots | `make test` |
-| Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits | `make campaign` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.63 to 4.72 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.35 Gb/s and is below 4 Gb/s in 90 of 360 windows | `make test` |
+| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.86 Gb/s into the sink | `make test` |
+| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.9% | `make test` |
+| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,656 cells checked, worst deviation 0 cycles | `make test` |
+| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,429 cells checked, worst deviation 0 cycles, with cells in flight across the 24-bit stamp wrap | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 8,063 cycles (missed). Over 2,048-cycle windows, printed for comparison, 5,311 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,840 cycles | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 6,591 cycles (missed, 4,223 on the previous release) | `make test` |
+| Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
-| Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the protocol as it stands | `make model` |
+| Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed) | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,274 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
-| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of the previous release | `make gls` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,441 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 194,988 cells and 36,332 flip-flops. rsf_spr 39,839, rsf_rob 39,608, rsf_ing 36,219, rsf_crd 30,438, rsf_rsm 29,157, rsf_csr 16,070, rsf_cal 3,241, rsf_sm 412. Every unit is within its limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of the previous release (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
 
