@@ -127,10 +127,11 @@ there without failing it.
   moves by about 3 ns between runs from placement alone. `make pnr` has not
   been run.
 - Recovery on three planes is marginal, after two attempts. `top_plane_kill`
-  reads 9,919 cycles at its seed against 4,096. On the previous release's
-  RTL it read 6,207 there, and 2,815 to 10,303 with `+seed=1` to `4`. Three planes carry about 4.9 Gb/s per endpoint on
-  average, but over 1,024-cycle windows the slowest endpoint falls below
-  4 Gb/s even without a kill (`top_throughput`, 75 of 360 windows).
+  reads 8,063 cycles at its seed against 4,096 (9,919 on the previous
+  release, and 2,815 to 10,303 with `+seed=1` to `4` on the one before).
+  Three planes carry about 4.7 Gb/s per endpoint on average, but over
+  1,024-cycle windows the slowest endpoint falls below 4 Gb/s even without a
+  kill (`top_throughput`, 90 of 360 windows).
   Measurements of the plane queues showed that only some of these dips come
   from the resequencer waiting on the slowest plane. In about half of them
   fewer than 4.3 Gb/s of cells arrive while sources have unused slots and no
@@ -147,8 +148,47 @@ there without failing it.
   did not run on it, so it is not in this release.
 - A pulse that steps the timebase back can let a scheduled cell stamped
   before the step leave after the next cell of its stream stamped after it
-  (`top_sched_pulse` at `+seed=2`). The specification does not yet say how
-  order is kept across a backward step.
+  (`top_sched_pulse` at `+seed=2` on the previous release). The
+  specification does not yet say how order is kept across a backward step.
+  Credit and control cells no longer depend on the timebase, because they
+  carry the send time.
+- Tests that passed on the previous release fail on this one, each listed in
+  `dv/known_failures.list` with what it saw: `crd_every_cycle` (a
+  best-effort grant while guaranteed windows wait, which points at the turn
+  register of the grant scheduler), `top_plane_oneway_sched_keepalive`,
+  `top_sched_backpressure`, `top_sched_mode` and `top_sched_pulse`. They
+  were first run on the merged RTL of this release and are not traced. The
+  last three fail on the figure or case the test needs rather than on lost or
+  corrupt data.
+- Packets are lost with no fault in three new tests: `spr_credit_restart_sweep`
+  and `top_link_credit_sweep`, where a credit cell chosen before a link
+  restart is now dropped instead of loaded without credit, and the drop is
+  not counted, and `rob_late_double` and `top_sched_stamp_wrap`, which step
+  the timebase. A cell sent without its link credit is still seen once in
+  `top_link_credit_sweep`.
+- A scheduled packet can still wait at `s_axis` behind a credit cell that
+  the full cell buffer refuses (`ing_sched_behind_full`), because the room of
+  a credit cell is decided after its beats are taken.
+- The source charges a VOQ for its next packet only once the last cell of its
+  current one has been popped, because rsf_crd learns that packet's length
+  from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
+  cells behind its charged packet holds every BE go until that update, so a
+  GC VOQ that sends alone leaves a few slots empty between its packets. The
+  two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) do not
+  reach a case they can judge at their seeds, so the rule is checked only by
+  the unit test `spr_gc_hold`.
+- When a peer's loss starts, rsf_crd can still give a go from its old flow
+  word for a head that rsf_ing has just started flushing, before the flow is
+  unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
+  it.
+- A plane added to a source's transmit mask has a narrow race of the same
+  kind as a removed one: data on the new plane can arrive before the control
+  cell that adds it. A source whose transmit link dies after it sent the close
+  cell of a removed plane, while that plane stays up at the receiver, leaves
+  the receiver waiting for the gap timeout.
+- `top_armed_load_grid` reads the timebase from credit cell stamps, which now
+  carry the send time, and `top_big_backlog` checks a bound that is not
+  derived from the specification. Both are listed until they are corrected.
 - `top_changes` reads the refused-cell count once traffic is quiet, but the
   removed endpoint keeps sending a control cell to every kept endpoint about
   once per refresh period. A cell that has left the plane model but is not
@@ -206,20 +246,18 @@ there without failing it.
   RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
   in `make test-pdk`, outside CI.
 
-`make test` on the final RTL gave 94 passed and 5 failed besides the
-listed `top_plane_kill`. Four of the five are now listed in
-`dv/known_failures.list` (`top_ep_reset`, `top_hdr_corrupt`,
-`top_sched_plane_loss`, `top_sched_plane_down`). The fifth,
-`top_sched_overload`, and the drain errors of two of the listed ones came
-from a change to the end-of-test wait of the testbench, which was taken out
-again. The Yosys part of `make synth`, `make audit`, `make formal` and the four
-new mutant rows ran on the final RTL. `.ci/run` on a clean clone passed in 36
-minutes on an 8-core machine: lint, elab and formal were clean, `make test`
-gave 95 passed with the listed known failures, coverage gave the figures
-above, and the CI rows of the deliberate test bugs gave 27 killed and 1
-waived. `make gls` and the timing part of `make synth` did not run on it.
-`make campaign` and `make faultsim` ran on the final RTL and met their
-targets.
+`make test` on the merged RTL of this release gave 107 passed, 17 failed and
+4 not built out of 128, and every failure is now listed in
+`dv/known_failures.list`. Three of the four builds failed on a testbench
+that missed a new port of rsf_csr, which is fixed, and on a compiler crash
+under load, and those tests pass when run alone. `top_fault_campaign` needed
+its injection sites regenerated for the merged RTL. `make elab`, `make
+lint-top`, `make audit` and the CI rows of the deliberate test bugs (27
+killed, M030 survived and is waived) ran on it. The line numbers of nine
+rows of the deliberate test bugs were moved to follow edits above them.
+`make campaign` and `make faultsim` ran on the RTL before this release's
+changes. `make formal`, `make coverage`, `make gls`, `make model` and the
+timing part of `make synth` did not run on this RTL outside `.ci/run`.
 
 ## Running
 
