@@ -222,6 +222,31 @@ goes out while a guaranteed window waits.
        grants up to the window. In 6,000 cycles it moves at least 400 cells
        and at least 80% of what a flow reporting 1,900 moves beside it.
      - ``crd_big_backlog``
+   * - A request to a lost peer during the flush of its head packet reports
+       backlog 0 with ``pkt_end`` equal to ``next_seq``.
+     - ``crd_flush_pkt_end``
+   * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
+       their counters and keeps the VOQ table in step with the link RAM.
+     - ``ing_basic``
+   * - A peer's loss ends while the flush walk is inside a 10-cell packet.
+       The walk finishes that packet, and every packet that stays is sent
+       from its SOP.
+     - ``ing_flush_loss_ends``
+   * - The VOQ updates of a head being flushed show no head and leave its
+       cells out.
+     - ``ing_flush_pkt_end``
+   * - ``CTRL.ENABLE`` is cleared with a packet half sent and the next one
+       charged. The rest of the started packet and the charged one are
+       flushed and counted, and the packets behind them are sent after the
+       enable.
+     - ``ing_disable_mid_packet``
+   * - The same at the top level under traffic. Every packet offered after
+       the enable arrives, and the host port drains.
+     - ``top_ing_disable_mid_packet``
+   * - With 2,046 cells queued, a credit packet whose last cell the buffer
+       refuses is followed by a 64-byte scheduled packet, which must be
+       taken within 16 cycles.
+     - ``ing_sched_behind_full``
    * - A flow that loses its sync in the middle of a packet finishes the
        packet under the old epoch. No cell of the next session is accepted
        under the old sync.
@@ -315,6 +340,10 @@ timeout, each read returns its own cell, and the drop counts match.
        admission drops, the exact release cycle, and no cell of a lower D
        among the old D's releases.
      - ``rob_rel``
+   * - Single-cell scheduled cells due in every cycle from 8 before the wrap of
+       the 24-bit stamp to 8 after it leave in their exact cycle, and the
+       release checker stays quiet.
+     - ``rob_rel_stamp_wrap``
 
 Reassembly, calendar and registers
 ==================================
@@ -332,6 +361,13 @@ expected values computed in the testbench.
        backpressure drops exactly the due cell, and gaps and timeouts close
        an open scheduled packet with an abort beat.
      - ``rsm_sched``
+   * - The fail-silent kill lands at random points of a credit stream with the
+       host ready 100, 60 and 20 percent of cycles. ``m_axis_tvalid`` is low
+       in the first cycle of the kill.
+     - ``rsm_fail_silent_valid``
+   * - An armed load at a pulse one cycle early or late is applied at the
+       expected boundary, and the grid stays.
+     - ``cal_armed_tolerance``
    * - Credit descriptors of 1 to 32 cells, SOP lengths past the largest
        packet, early and late EOP, gaps, cells with no SOP and flushes. Payload,
        frees and every drop count match the model.
@@ -458,6 +494,10 @@ Planes
    * - Link credits are advertised again while a plane is down, and counts
        saturate at 2.
      - ``top_plane_link_credit_restart``
+   * - One endpoint hears nothing on one plane until it takes the plane down,
+       with ``KA_TIMEOUT`` swept over a slot. No cell is loaded without its
+       credit, and every packet is delivered or counted.
+     - ``spr_credit_restart_sweep``
    * - Two endpoints send scheduled traffic one way only on plane 2. The
        plane never goes down.
      - ``top_plane_oneway_sched_keepalive``
@@ -608,6 +648,10 @@ integrated.
        run on and the next pulse is on the grid. There is no fault and no
        ``SCHED_MISMATCH``.
      - ``top_sched_pulse``
+   * - Single-cell scheduled packets in half the slots of every plane meet
+       pulses 21 to 1,500 cycles early. Every cell is released or counted
+       once, also when two are dropped late in one cycle.
+     - ``rob_late_double``
    * - Every scheduled cell leaves at stamp + D to the cycle with no drop, at
        D = 256 between partner endpoints and at D = 4,096 with a 384-cell
        partition and uniform traffic, both under full best-effort load. The
