@@ -1,4 +1,5 @@
-// rsf_rob_rel against its own reference model: admission, exact release cycle and drops
+// rsf_rob_rel against its own reference model: admission, exact release cycle and drops, and
+// with +test=rob_rel_stamp_wrap the release across the wrap of the 24-bit stamp
 module tb_rob_rel;
 
   localparam int SF_CYCLES = 18432;
@@ -522,32 +523,11 @@ module tb_rob_rel;
         stepped_seen, mismatch_seen);
   endtask
 
-  initial begin
+  bit wrap_test;
+
+  // admission, exact release cycle and drops
+  task automatic main_sequence();
     int drops_before[6];
-    rst_n = 1'b0;
-    csr_enable = 1'b1;
-    csr_delay = 13'd256;
-    csr_sched_part = 9'd384;
-    tb_time = 48'h0000_00FF_0000;
-    cal_time = tb_time;
-    cal_locked = 1'b0;
-    cal_sf_start = 1'b0;
-    arr_valid = 1'b0;
-    arr_plane = '0;
-    arr_ts = '0;
-    enq_valid = 1'b0;
-    enq_plane = '0;
-    enq_addr = '0;
-    enq_rel = '0;
-    sm_latent = 1'b0;
-    sm_tv_req = 1'b0;
-    for (int addr = 0; addr < CELLS; addr++) free_addr.push_back(addr);
-    for (int plane = 0; plane < 4; plane++) held[plane] = 0;
-    boundary = tb_time[23:0];
-    history.push_back('{tb_time[23:0], 256});
-    next_boundary_cycle = 281;
-    repeat (3) @(posedge clk);
-    rst_n   = 1'b1;
 
     // unlocked, every arrival dropped, and locked at the first boundary
     sending = 1;
@@ -650,6 +630,79 @@ module tb_rob_rel;
     #1;
     if (chk_parity !== 1'b1) fail("latent input did not fire the parity checker");
     sm_latent = 1'b0;
+
+  endtask
+
+  // release times on both sides of the wrap of the 24-bit stamp
+  task automatic stamp_wrap_sequence();
+    bit [23:0] wrap_due[$];
+    int released_before;
+    // lock at the first boundary, then every slot on all four planes
+    run(280);
+    next_locked = 1;
+    sending = 1;
+    run(5000);
+    report_phase("full rate before the wrap");
+
+    // quiet senders, then one cell due in every cycle from 8 before the
+    // wrap to 8 after it, spread over the planes in release order
+    sending = 0;
+    while (tb_time[23:0] != 24'hFF_FFFF - 24'd150) run(1);
+    released_before = released;
+    for (int offset = -8; offset <= 8; offset++) begin
+      add_directed((offset + 8) % 4, 24'(offset) - 24'(csr_delay));
+      wrap_due.push_back(24'(offset));
+    end
+    run(600);
+    report_phase("across the wrap");
+    if (released - released_before != wrap_due.size())
+      fail($sformatf(
+           "%0d cells released across the wrap, expected %0d",
+           released - released_before,
+           wrap_due.size()
+           ));
+
+    // full rate again after the wrap
+    sending = 1;
+    run(2 * SF_CYCLES);
+    report_phase("full rate after the wrap");
+    drain();
+    for (int plane = 0; plane < 4; plane++) begin
+      if (released_plane[plane] < 1000)
+        fail($sformatf("plane %0d released only %0d cells", plane, released_plane[plane]));
+    end
+
+  endtask
+
+  initial begin
+    wrap_test = $test$plusargs("test=rob_rel_stamp_wrap");
+    rst_n = 1'b0;
+    csr_enable = 1'b1;
+    csr_delay = 13'd256;
+    csr_sched_part = 9'd384;
+    tb_time = wrap_test ? 48'h0000_00FF_F000 - 48'd3000 : 48'h0000_00FF_0000;
+    cal_time = tb_time;
+    cal_locked = 1'b0;
+    cal_sf_start = 1'b0;
+    arr_valid = 1'b0;
+    arr_plane = '0;
+    arr_ts = '0;
+    enq_valid = 1'b0;
+    enq_plane = '0;
+    enq_addr = '0;
+    enq_rel = '0;
+    sm_latent = 1'b0;
+    sm_tv_req = 1'b0;
+    for (int addr = 0; addr < CELLS; addr++) free_addr.push_back(addr);
+    for (int plane = 0; plane < 4; plane++) held[plane] = 0;
+    boundary = tb_time[23:0];
+    history.push_back('{tb_time[23:0], 256});
+    next_boundary_cycle = 281;
+    repeat (3) @(posedge clk);
+    rst_n   = 1'b1;
+
+    if (wrap_test) stamp_wrap_sequence();
+    else main_sequence();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

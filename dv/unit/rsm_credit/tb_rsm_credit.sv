@@ -1,4 +1,5 @@
-// rsf_rsm credit packets of 1 to 32 cells with uncorrectable cells in the resequencing memory
+// rsf_rsm credit packets of 1 to 32 cells with uncorrectable cells in the resequencing memory,
+// and with +test=rsm_fail_silent_valid fail-silent kills under host backpressure
 module tb_rsm_credit;
 
   localparam int UNCORR_BIT = 4;
@@ -233,14 +234,91 @@ module tb_rsm_credit;
              real'(beats_seen - beats_before) / 10000.0);
   endtask
 
-  initial begin
-    reset_inputs(48'd0);
-    for (int addr = 0; addr < CELLS; addr++) free_addr.push_back(addr);
-    for (int win = 0; win < WINDOWS; win++) window_epoch[win] = 3'(win);
-    for (int stage = 0; stage < READ_LAT; stage++) read_valid[stage] = 0;
+  // Reset the unit and the memory model between rounds
+  task automatic restart();
+    rst_n = 0;
+    sm_kill = 0;
+    rob_rel_valid = 0;
+    rob_rd_valid = 0;
+    rob_rd_uncorr = 0;
     repeat (3) @(posedge clk);
+    free_addr.delete();
+    desc_queue.delete();
+    for (int addr = 0; addr < CELLS; addr++) begin
+      free_addr.push_back(addr);
+      in_use[addr] = 0;
+      bad[addr] = 0;
+    end
+    for (int win = 0; win < WINDOWS; win++) expect_beats[win].delete();
+    for (int stage = 0; stage < READ_LAT; stage++) read_valid[stage] = 0;
+    rel_taken = 0;
+    @(negedge clk);
     rst_n = 1;
+  endtask
 
+  task automatic shift_reads();
+    for (int stage = READ_LAT - 1; stage > 0; stage--) begin
+      read_valid[stage] = read_valid[stage-1];
+      read_addr[stage]  = read_addr[stage-1];
+    end
+    read_valid[0] = rsm_rd_valid && rob_rd_ready;
+    read_addr[0]  = rsm_rd_addr;
+  endtask
+
+  // The kill must take m_axis_tvalid low in its own cycle, whether or not
+  // the host is ready, and keep it low while it lasts
+  task automatic kill_round(int traffic_cycles, int ready);
+    int waited = 0;
+    ready_percent = ready;
+    run(traffic_cycles);
+    while (!m_axis_tvalid && waited < 1000) begin
+      one_cycle();
+      waited++;
+    end
+    if (!m_axis_tvalid) begin
+      fail("no beat offered before the kill");
+      return;
+    end
+    @(negedge clk);
+    cycle++;
+    sm_kill = 1;
+    rob_rel_valid = 0;
+    m_axis_tready = $urandom_range(99) < ready_percent;
+    drive_memory();
+    #1;
+    if (m_axis_tvalid !== 1'b0)
+      fail($sformatf("m_axis_tvalid high in the first cycle of the kill (tready %b)", m_axis_tready
+           ));
+    shift_reads();
+    repeat (200) begin
+      @(negedge clk);
+      cycle++;
+      m_axis_tready = $urandom_range(99) < ready_percent;
+      drive_memory();
+      #1;
+      if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid high during the kill");
+      shift_reads();
+    end
+  endtask
+
+  task automatic kill_sequence();
+    int rounds;
+    int ready_levels[3];
+    rounds = 0;
+    ready_levels = '{100, 60, 20};
+    // kills at random points of the stream, host ready 100, 60 and 20 percent of cycles
+    foreach (ready_levels[index]) begin
+      for (int round = 0; round < 10; round++) begin
+        restart();
+        kill_round($urandom_range(50, 2000), ready_levels[index]);
+        rounds++;
+      end
+    end
+    $display("%0d kills, %0d beats delivered before them", rounds, beats_seen);
+    if (beats_seen < 1000) fail($sformatf("only %0d beats delivered", beats_seen));
+  endtask
+
+  task automatic credit_sequence();
     // clean packets, host and read port always ready
     run(20000);
     $display("clean             cycle %6d packets %0d", cycle, packets_seen);
@@ -263,6 +341,21 @@ module tb_rsm_credit;
     measure(32);
     drain();
     if (packets_seen < 1000) fail($sformatf("only %0d packets delivered", packets_seen));
+  endtask
+
+  initial begin
+    reset_inputs(48'd0);
+    for (int win = 0; win < WINDOWS; win++) window_epoch[win] = 3'(win);
+    if ($test$plusargs("test=rsm_fail_silent_valid")) begin
+      repeat (3) @(posedge clk);
+      kill_sequence();
+    end else begin
+      for (int addr = 0; addr < CELLS; addr++) free_addr.push_back(addr);
+      for (int stage = 0; stage < READ_LAT; stage++) read_valid[stage] = 0;
+      repeat (3) @(posedge clk);
+      rst_n = 1;
+      credit_sequence();
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
