@@ -160,12 +160,13 @@ there without failing it.
   were first run on the merged RTL of this release and are not traced. The
   last three fail on the figure or case the test needs rather than on lost or
   corrupt data.
-- Packets are lost with no fault in three new tests: `spr_credit_restart_sweep`
+- Packets are lost with no fault in five new tests: `spr_credit_restart_sweep`
   and `top_link_credit_sweep`, where a credit cell chosen before a link
   restart is now dropped instead of loaded without credit, and the drop is
-  not counted, and `rob_late_double` and `top_sched_stamp_wrap`, which step
-  the timebase. A cell sent without its link credit is still seen once in
-  `top_link_credit_sweep`.
+  not counted. In `rob_late_double`, `top_sched_late_count` and
+  `top_sched_stamp_wrap`, which step or load the timebase, scheduled packets
+  are lost without a count that the reference model expects. A cell sent
+  without its link credit is still seen once in `top_link_credit_sweep`.
 - A scheduled packet can still wait at `s_axis` behind a credit cell that
   the full cell buffer refuses (`ing_sched_behind_full`), because the room of
   a credit cell is decided after its beats are taken.
