@@ -44,7 +44,8 @@ What is built and runs at the top level today:
   one pipeline. Credit classes get backpressure. Scheduled packets never hold
   the port and are dropped at `tlast` when their VOQ is full or the endpoint
   is not locked. VOQs of a lost peer or of a destination removed by an
-  endpoint-count change are flushed and the cells counted.
+  endpoint-count change are flushed whole packet by packet and the cells
+  counted, and a disable flushes the packet that was started or charged.
 - Spraying of one credit packet at a time over the active planes,
   guaranteed-credit before best-effort, started only on a go from the credit
   unit, which charges the whole packet in the same pass. Scheduled cells go
@@ -55,10 +56,13 @@ What is built and runs at the top level today:
 - The credit protocol for both roles on RAM tables, one pipeline per role:
   absolute requests and grants, refresh, sync epochs, restart announcements,
   peer loss, completion and extra grants under the 64-cell window bound and
-  the 36-cell completion reserve, two-tier deficit round robin with
-  token-bucket pacing, and reclaim of credit held by idle flows.
+  the 36-cell completion reserve, two-tier deficit round robin in which a
+  visit grants as many 4-cell units as its deficit allows, token-bucket
+  pacing, and reclaim of credit held by idle flows.
 - The resequencer with its window table and pipeline, the acceptance rule,
-  loss decided by plane order with the gap timeout as fallback, frees tagged
+  loss decided by plane order on a send time that never steps, with close
+  cells that drain a plane leaving a source's mask and the gap timeout as
+  fallback, frees tagged
   with the window's epoch and a draining count for cells held across a sync,
   and reassembly with every drop rule of the credit classes.
 - The scheduled class: the double-buffered calendar with its swap at the
@@ -209,6 +213,10 @@ there without failing it.
   `doc/register_audit.rst`. A flip there is not detected.
 - The plane links have two cells of buffer and two credits instead of four,
   sized to the link's credit round trip. `doc/interface.rst` gives the rule.
+- The send time, the close cell of a removed plane and the multi-unit grant
+  visits change the architecture, but they have not had the independent
+  design review that `doc/design_review.rst` records for earlier changes,
+  and the protocol model does not cover them.
 - The protocol model leaves out the grant scheduler's DRR, pacing and
   reserve, several windows and reassembly. It advances an idle unsynced
   flow's epoch on an announcement or a peer loss, which the RTL does not.
