@@ -105,7 +105,7 @@ on the final RTL described below the known issues.
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,441 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 194,988 cells and 36,332 flip-flops. rsf_spr 39,839, rsf_rob 39,608, rsf_ing 36,219, rsf_crd 30,438, rsf_rsm 29,157, rsf_csr 16,070, rsf_cal 3,241, rsf_sm 412. Every unit is within its limit, and the block misses both block limits | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 192,266 cells and 36,687 flip-flops. rsf_rob 40,454, rsf_spr 39,816, rsf_ing 36,598, rsf_crd 31,861, rsf_rsm 29,416, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_rob is 454 cells over its limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of the previous release (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
 
 ## Known issues
@@ -116,8 +116,9 @@ there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
   described in the history of this list. On the final RTL the block is
-  194,988 cells and 36,332 flip-flops before repair, against 150,000 and 20,000. The timing part of `make synth` ran on the RTL of the previous
-  release only (-22.9 ns). The units were then timed alone with
+  192,266 cells and 36,687 flip-flops before repair, against 150,000 and
+  20,000, and rsf_rob is 454 cells over the unit limit of 40,000. The timing
+  part of `make synth` ran on the RTL of two releases ago only (-22.9 ns). The units were then timed alone with
   `make synth RSF_TOP=<unit>`, where the ports carry a 30% input and output
   budget: rsf_rob -9.8 ns (the admission of scheduled cells is now two
   registered stages and a scheduled cell is written before it is admitted,
