@@ -106,7 +106,7 @@ on the final RTL described below the known issues.
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,441 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 192,266 cells and 36,687 flip-flops. rsf_rob 40,454, rsf_spr 39,816, rsf_ing 36,598, rsf_crd 31,861, rsf_rsm 29,416, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_rob is 454 cells over its limit, and the block misses both block limits | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of the previous release (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of two releases ago (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
 
 ## Known issues
 
@@ -262,7 +262,7 @@ there without failing it.
 that missed a new port of rsf_csr, which is fixed, and on a compiler crash
 under load, and those tests pass when run alone. `top_fault_campaign` needed
 its injection sites regenerated for the merged RTL. `make elab`, `make
-lint-top`, `make audit` and the CI rows of the deliberate test bugs (27
+lint-top`, the Yosys part of `make synth`, `make audit` and the CI rows of the deliberate test bugs (27
 killed, M030 survived and is waived) ran on it. The line numbers of nine
 rows of the deliberate test bugs were moved to follow edits above them.
 `make campaign` and `make faultsim` ran on the RTL before this release's
