@@ -190,8 +190,8 @@ there without failing it.
 - `top_rob_loss_mask_close` stops on its watchdog with 385 packets
   outstanding after a slow plane leaves the active mask for the second time,
   so traffic can stall around the close cells of a removed plane. The
-  independent `top_mask_slow_plane`, which removes a slow plane once and
-  restores it, passes.
+  independent `top_mask_slow_plane`, which removes and restores a slow plane
+  three times, passes.
 - A plane added to a source's transmit mask has a narrow race of the same
   kind as a removed one: data on the new plane can arrive before the control
   cell that adds it. A source whose transmit link dies after it sent the close
