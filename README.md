@@ -261,18 +261,21 @@ there without failing it.
   RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
   in `make test-pdk`, outside CI.
 
-`make test` on the merged RTL of this release gave 107 passed, 17 failed and
-4 not built out of 128, and every failure is now listed in
-`dv/known_failures.list`. Three of the four builds failed on a testbench
-that missed a new port of rsf_csr, which is fixed, and on a compiler crash
-under load, and those tests pass when run alone. `top_fault_campaign` needed
-its injection sites regenerated for the merged RTL. `make elab`, `make
-lint-top`, the Yosys part of `make synth`, `make audit` and the CI rows of the deliberate test bugs (27
-killed, M030 survived and is waived) ran on it. The line numbers of nine
-rows of the deliberate test bugs were moved to follow edits above them.
-`make campaign` and `make faultsim` ran on the RTL before this release's
-changes. `make formal`, `make coverage`, `make gls`, `make model` and the
-timing part of `make synth` did not run on this RTL outside `.ci/run`.
+`make test` on the merged RTL of this release first gave 107 passed, 17
+failed and 4 not built out of 128. The builds failed on a testbench that
+missed a new port of rsf_csr, since fixed, on a compiler crash under load,
+and on injection sites not yet regenerated for the merged RTL. `make elab`,
+`make lint-top`, the Yosys part of `make synth`, `make audit` and the CI rows
+of the deliberate test bugs (27 killed, M030 survived and is waived) ran on
+that RTL. The line numbers of nine rows of the deliberate test bugs were moved
+to follow edits above them. `.ci/run` on a clean clone of the landed RTL gave
+clean lint and elab, 6 of 6 proofs as in the table, and `make test` with 112
+passed and every failure listed in `dv/known_failures.list`
+(`top_fault_campaign` 2,000 of 2,000 flips within 1 cycle). Its coverage and
+deliberate-fault stages had not finished when these figures were written, so
+the coverage row above is that of the previous release. `make campaign` and
+`make faultsim` ran on the RTL before this release's changes. `make gls`,
+`make model` and the timing part of `make synth` did not run on this RTL.
 
 ## Running
 
