@@ -102,7 +102,7 @@ on the final RTL described below the known issues.
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed) | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed), on the previous release. Not finished on this RTL when this was written | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,441 bits protected. Unprotected with a reason: 12,474 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 192,266 cells and 36,687 flip-flops. rsf_rob 40,454, rsf_spr 39,816, rsf_ing 36,598, rsf_crd 31,861, rsf_rsm 29,416, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_rob is 454 cells over its limit, and the block misses both block limits | `make synth` |
