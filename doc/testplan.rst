@@ -104,7 +104,10 @@ The unit tests drive ``rsf_crd`` against peer models and check its windows,
 grants and control cells every cycle. Among the checks: no window passes
 ``limit - freed`` of 64, a limit never moves back, grants come in whole
 units, the reserved space fits the credit space, and a best-effort grant never
-goes out while a guaranteed window waits.
+goes out while a guaranteed window waits, except after a GC visit that may
+have been blocked by its window or by credit space. The testbench sees the
+visits through a probe in the compute stage and judges the block from its own
+window model.
 
 .. list-table::
    :header-rows: 1

@@ -89,6 +89,9 @@ class crd_env;
   int exp_resync_due[RSF_NUM_WIN];
   int resync_ok_epoch[RSF_NUM_WIN];
   int gc_ready_since[RSF_NUM_WIN];
+  bit gc_may_block[RSF_NUM_WIN];
+  bit be_excused[RSF_NUM_WIN];
+  int gc_blocked_visits;
   int sync_pulses;
   int grants_seen;
   int resyncs_seen;
@@ -223,6 +226,8 @@ class crd_env;
       exp_resync_due[w] = -1;
       resync_ok_epoch[w] = -1;
       gc_ready_since[w] = -1;
+      gc_may_block[w] = 0;
+      be_excused[w] = 0;
       freed[w] = 0;
       freed_sent[w] = 0;
       rob_epoch[w] = 0;
@@ -575,6 +580,18 @@ class crd_env;
         void'(exp_sync_due[w].pop_front());
       end
 
+    // Each GC visit that may have been blocked by its window or by credit
+    // space lets one BE visit go ahead of waiting GC windows.
+    if (vif.probe_visit) begin
+      int w = int'(vif.probe_visit_win);
+      if (class_is_gc(w % RSF_NUM_CLASSES)) begin
+        if (gc_may_block[w]) gc_blocked_visits++;
+      end else begin
+        be_excused[w] = gc_blocked_visits > 0;
+        if (gc_blocked_visits > 0) gc_blocked_visits--;
+      end
+    end
+
     // window updates, as rob keeps them
     if (vif.crd_win_upd_valid) begin
       int w = int'(vif.crd_win_upd_win);
@@ -744,29 +761,36 @@ class crd_env;
         fail($sformatf("window %0d extra grant to %0d leaves %0d cells, under the reserve", w, new_lim,
                        credit_space() - reserved));
     end
-    if (!class_is_gc(w % RSF_NUM_CLASSES)) be_grant = 1;
+    if (!class_is_gc(w % RSF_NUM_CLASSES) && !be_excused[w]) be_grant = 1;
+    be_excused[w] = 0;
   endfunction
 
-  // A best-effort grant while a guaranteed window has waited long with a grantable demand
-  // Judged on what the unit has been told: the frees sent and the draining cells.
+  // A best-effort grant while a guaranteed window has waited long with a grantable demand,
+  // unless a GC visit that may have been blocked gave its visit to BE. Judged on what the
+  // unit has been told: the frees sent and the draining cells.
   function void update_gc_ready(int reserved_model, bit be_grant);
     int reserved = drain;
     for (int w = 0; w < RSF_NUM_WIN; w++)
       if (syn_obs[w]) reserved += seq_dist(freed_sent[w], lim_obs[w]);
     for (int w = 0; w < RSF_NUM_WIN; w++) begin
       bit ready = 0;
+      bit demand = 0;
+      bit recent = cycle - win_update[w] <= SETTLE || cycle - win_event[w] <= SETTLE;
       int lim = vif_limit(w);
       if (class_is_gc(w % RSF_NUM_CLASSES) && syn_obs[w] && win_applied[w]
           && cycle - win_update[w] > SETTLE) begin
         int span = seq_dist(freed_sent[w], lim);
         if (seq_ahead(win_end[w], lim)) begin
           int add = (seq_dist(lim, win_end[w]) + 3) / 4 * 4;
+          demand = 1;
           ready = span + add <= RSF_WINDOW && reserved + add + FREE_LAG <= credit_space();
-        end else if (seq_ahead(seq_add(win_next[w], win_backlog[w]), lim)) begin
+        end else if (queue_past(win_next[w], win_backlog[w], lim)) begin
+          demand = 1;
           ready = span + RSF_GRANT_UNIT <= RSF_WINDOW
                && credit_space() - reserved - RSF_GRANT_UNIT - FREE_LAG >= RSF_COMPL_RESERVE;
         end
       end
+      gc_may_block[w] = recent || (demand && !ready);
       if (!ready) gc_ready_since[w] = -1;
       else if (gc_ready_since[w] < 0) gc_ready_since[w] = cycle;
       if (be_grant && ready && cycle - gc_ready_since[w] > 64)

@@ -74,4 +74,8 @@ module crd_harness (
       .sm_tv_req             (bus.sm_tv_req)
   );
 
+  // The tier rule is stated in visits, which no port shows.
+  assign bus.probe_visit     = dut.u_dst.visit_done;
+  assign bus.probe_visit_win = dut.u_dst.visit_win;
+
 endmodule

@@ -83,4 +83,8 @@ interface crd_if (
   logic         crd_peer_restart_evt;
   logic [  6:0] crd_chk;
 
+  // scheduler visits in the compute stage, probed inside the unit
+  logic         probe_visit;
+  logic [  5:0] probe_visit_win;
+
 endinterface

@@ -158,9 +158,7 @@ there without failing it.
   Credit and control cells no longer depend on the timebase, because they
   carry the send time.
 - Tests that passed on the previous release fail on this one, each listed in
-  `dv/known_failures.list` with what it saw: `crd_every_cycle` (a
-  best-effort grant while guaranteed windows wait, which points at the turn
-  register of the grant scheduler), `top_plane_oneway_sched_keepalive`,
+  `dv/known_failures.list` with what it saw: `top_plane_oneway_sched_keepalive`,
   `top_sched_backpressure`, `top_sched_mode` and `top_sched_pulse`. They
   were first run on the merged RTL of this release and are not traced. The
   last three fail on the figure or case the test needs rather than on lost or
