@@ -198,6 +198,13 @@ there without failing it.
 - `top_armed_load_grid` reads the timebase from credit cell stamps, which now
   carry the send time, and `top_big_backlog` checks a bound that is not
   derived from the specification. Both are listed until they are corrected.
+- A credit flow of single-cell packets gets one packet start from its source
+  every 18 cycles, which holds it to about 330 cells in 6,000 cycles
+  (`top_big_backlog` at seed 155, with a backlog below 2,048 and with 3,000).
+  The grant side is not the limit there. The window stays at 62 of its 64
+  cells on average, the token bucket stays nearly full, and 93% of the grant
+  visits find the window full. The previous release moved more than 600
+  cells in the same case. The source's packet start loop is not traced yet.
 - `top_changes` reads the refused-cell count once traffic is quiet, but the
   removed endpoint keeps sending a control cell to every kept endpoint about
   once per refresh period. A cell that has left the plane model but is not
