@@ -706,10 +706,11 @@ integrated.
      - ``top_late_pulses``
    * - A locked endpoint is armed with a new ``TB_LOAD`` and the next pulse
        comes one cycle early, and for another endpoint one cycle late. The
-       grid does not move and no interrupt is raised. Every stamp after the
-       expected boundary equals ``TB_LOAD`` plus the cycles since that
-       boundary, and lies 4p + 4 cycles after a slot start on plane p.
-       ``TB_NOW`` agrees within 4 cycles.
+       grid does not move and no interrupt is raised. Every keepalive stamp
+       after the expected boundary equals ``TB_LOAD`` plus the cycles since
+       that boundary, and lies 4p + 4 cycles after a slot start on plane p.
+       Credit and control cells keep their send-time stamps. ``TB_NOW``
+       agrees within 4 cycles.
      - ``top_armed_load_grid``
    * - The lock puts the wrap of ``cal_time[23:0]`` three superframes and
        5,000 cycles later, and single-cell scheduled cells fill 7 of every

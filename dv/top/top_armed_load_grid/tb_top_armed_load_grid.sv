@@ -33,6 +33,12 @@ module tb_top_armed_load_grid;
     end
   endfunction
 
+  // Only keepalives and scheduled cells carry cal_time. Credit and control cells carry the send
+  // time, which the scoreboard checks on its own.
+  function automatic bit carries_timebase(rsf_hdr_t h);
+    return h.kind == RSF_KIND_KEEPALIVE || h.kind == RSF_KIND_SCHED;
+  endfunction
+
   // Stamps of the logged cells of ep sent in [from, to) against the timebase, and the slot phase
   // of plane p, 4p + 4 cycles after a slot start of the grid that begins at the boundary value
   function automatic int check_cells(int ep, longint from, longint to, string what);
@@ -44,7 +50,7 @@ module tb_top_armed_load_grid;
         rsf_hdr_t h = rsf_decode_hdr(tb_top.h.plane[p].in_hdrs[ep][i]);
         longint want = expected_stamp(ep, sent);
         longint phase = ((longint'(h.stamp) - base_value[ep]) & STAMP_MASK) % RSF_SLOT_CYCLES;
-        if (sent < from || sent >= to) continue;
+        if (sent < from || sent >= to || !carries_timebase(h)) continue;
         checked++;
         if (h.stamp != want && reports < MAX_REPORTS) begin
           reports++;
@@ -63,7 +69,7 @@ module tb_top_armed_load_grid;
     return checked;
   endfunction
 
-  // A stamp sent after the lock gives the cycle in which the timebase read TB_LOAD
+  // A keepalive sent after the lock gives the cycle in which the timebase read TB_LOAD
   task automatic learn_lock();
     longint start;
     tb_top.h.wait_cycles(2 * GUARD);
@@ -71,16 +77,19 @@ module tb_top_armed_load_grid;
     start = tb_top.h.cycle;
     tb_top.h.wait_cycles(2_000);
     for (int e = 0; e < TB_NUM_EP; e++) begin
-      if (tb_top.h.plane[0].in_times[e].size() == 0) begin
-        tb_top.h.sb.error($sformatf("ep%0d sent no cell on plane 0 after the lock", e));
+      int last = -1;
+      foreach (tb_top.h.plane[0].in_hdrs[e][i])
+      if (carries_timebase(rsf_decode_hdr(tb_top.h.plane[0].in_hdrs[e][i]))) last = i;
+      if (last < 0) begin
+        tb_top.h.sb.error($sformatf("ep%0d sent no keepalive on plane 0 after the lock", e));
         continue;
       end
       base_value[e] = LOCK_LOAD;
-      base_cycle[e] = tb_top.h.plane[0].in_times[e][$] -
-          ((rsf_decode_hdr(tb_top.h.plane[0].in_hdrs[e][$]).stamp - LOCK_LOAD) & STAMP_MASK);
+      base_cycle[e] = tb_top.h.plane[0].in_times[e][last] -
+          ((rsf_decode_hdr(tb_top.h.plane[0].in_hdrs[e][last]).stamp - LOCK_LOAD) & STAMP_MASK);
       $display("ep%0d: timebase read TB_LOAD in cycle %0d", e, base_cycle[e]);
       if (check_cells(e, start, tb_top.h.cycle, "after the lock") < MIN_CELLS)
-        tb_top.h.sb.error($sformatf("ep%0d: too few cells after the lock to check", e));
+        tb_top.h.sb.error($sformatf("ep%0d: too few keepalives after the lock to check", e));
     end
   endtask
 
@@ -160,7 +169,7 @@ module tb_top_armed_load_grid;
       what = $sformatf("after the pulse %0d cycle off", SHIFT[phase]);
       checked = check_cells(e, boundary + GUARD, tb_top.h.cycle, what);
       if (checked < MIN_CELLS)
-        tb_top.h.sb.error($sformatf("ep%0d: only %0d cells after the boundary to check", e, checked));
+        tb_top.h.sb.error($sformatf("ep%0d: only %0d keepalives after the boundary to check", e, checked));
       tb_top.h.read_reg(e, RSF_REG_INT_STATUS, value);
       if (value[RSF_INT_PULSE_OFFGRID] || value[RSF_INT_PULSE_MISSING])
         tb_top.h.sb.error($sformatf("ep%0d: INT_STATUS %08x after a pulse %0d cycle off", e, value,
