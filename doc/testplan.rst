@@ -419,11 +419,16 @@ Traffic and throughput
        and the run prints the rate into it.
      - ``top_incast``
    * - A source queues 12 packets of 513 to 2,048 bytes in one GC and one
-       BE class for one destination, BE first, while grants from there are
-       dropped, and then again in both GC and both BE classes. Once grants
-       pass, no BE packet starts while a GC flow has held the credit for its
-       next packet for 320 cycles, longer than one whole packet and the go
-       round trip. The run prints the order in which the classes left.
+       BE class for one destination, BE first, while the plane model rewrites
+       the destination's grants to the limits the source already holds, and
+       then again in both GC and both BE classes. Once the grants pass, both
+       windows hold credit for their next packets. Packets are charged in the
+       order they leave, each after its credit arrived, so a BE packet must
+       not leave while the source was known to hold credit for the next GC
+       packet. The source is known to hold the limit that charged the last
+       packet of that class and every limit that left the plane 72 cycles
+       before the latest credit so far.
+       The run prints the order in which the classes left.
      - ``top_spr_gc_first``
    * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
        ``tkeep`` or with an invalid destination are dropped whole and counted
@@ -436,8 +441,10 @@ Traffic and throughput
      - ``top_changes``
    * - One GC and one BE VOQ toward one destination fill while its control
        cells are held, BE first, and then again with both GC and both BE
-       classes. No BE packet is chosen while a queued GC packet was covered
-       by credit the source held before the packet ahead of it started.
+       classes, on planes of 40 cycles. The newest held control cell then
+       brings the grants of every class at once. With the same rule as
+       ``top_spr_gc_first``, judged from the cells sent, no BE packet is
+       chosen while a queued GC packet is covered by credit the source held.
      - ``top_gc_before_be``
 
 Planes

@@ -65,6 +65,13 @@ class rsf_plane_model;
   int backlog_report[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
   longint backlog_rewrites;
 
+  // A non-negative grant_freeze[src][dst][c] replaces the limit of every grant from src to dst
+  // for class c that is valid and no resync, so dst sees no new credit while src grants it.
+  // grant_real keeps the newest limit src sent for class c before the rewrite.
+  int grant_freeze[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
+  int grant_real[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
+  longint grant_rewrites;
+
   // Beat-0 cycle and header of every cell from each endpoint, kept while log_headers is set
   bit log_headers;
   longint in_times[TB_NUM_EP][$];
@@ -104,7 +111,11 @@ class rsf_plane_model;
       link_to_ep[e]   = 1;
       link_from_ep[e] = 1;
     end
-    foreach (backlog_report[s, d, c]) backlog_report[s][d][c] = -1;
+    foreach (backlog_report[s, d, c]) begin
+      backlog_report[s][d][c] = -1;
+      grant_freeze[s][d][c] = -1;
+      grant_real[s][d][c] = -1;
+    end
   endfunction
 
   // Endpoint to plane direction
@@ -297,6 +308,7 @@ class rsf_plane_model;
         return;
       end
       rewrite_backlog(ep, dst, item);
+      rewrite_grant(ep, dst, item);
     end
     if (dst >= TB_NUM_EP) begin
       misrouted++;
@@ -381,6 +393,22 @@ class rsf_plane_model;
     if (!changed) return;
     item.payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(item.payload);
     backlog_rewrites++;
+  endfunction
+
+  function void rewrite_grant(int src, int dst, rsf_cell item);
+    bit changed = 0;
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      rsf_ctl_lane_t lane = rsf_decode_lane(item.payload, c);
+      if (!lane.gnt_valid || lane.gnt_resync) continue;
+      grant_real[src][dst][c] = lane.limit;
+      if (grant_freeze[src][dst][c] < 0 || lane.limit == grant_freeze[src][dst][c]) continue;
+      item.payload[c*RSF_CTL_LANE_W+RSF_CTL_GNT_LIMIT_LO+:RSF_SEQ_W] =
+          RSF_SEQ_W'(grant_freeze[src][dst][c]);
+      changed = 1;
+    end
+    if (!changed) return;
+    item.payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(item.payload);
+    grant_rewrites++;
   endfunction
 
   // A credit cell that is not the last of its packet is on the wire from ep

@@ -10,63 +10,66 @@ module tb_top_spr_gc_first;
   localparam int MAX_BYTES = 2048;
   localparam int VOQ_CAP = 1024;
   localparam int HOLD_SETTLE = 1024;
+  localparam int MIN_CASES = 1;
 
-  // A BE packet is charged at most one packet ahead of its first cell. 32 cells at one
-  // cell per 4.5 cycles, with control cells in one slot of eight, take about 165 cycles,
-  // and the go loop and the grant's way into the source add well under 100.
-  localparam int LEAD = 320;
+  // Control cells from one peer that finish within 72 cycles may be judged in either order, so a
+  // limit counts as held by the source that long after it left the plane. Plane latencies of 20
+  // to 40 cycles cannot swap two control cells, which leave the destination 32 or more cycles
+  // apart.
+  localparam int CTL_SKEW = 72;
 
-  bit holding;
-  bit [RSF_NUM_CLASSES-1:0] held_mask;
-  rsf_fault_rule holds[RSF_NUM_CLASSES];
+  // The limits the source holds now are frozen on the planes until release, while the
+  // destination goes on granting and talking to the source
+  task automatic freeze_grants(bit [RSF_NUM_CLASSES-1:0] mask);
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      int flow = rsf_flow(SOURCE, DEST, c);
+      if (!mask[c]) continue;
+      for (int p = 0; p < TB_NUM_PLANES; p++)
+      tb_top.h.plane[p].grant_freeze[DEST][SOURCE][c] = tb_top.h.model.limit[flow];
+    end
+  endtask
 
-  // Every control cell from the destination that carries a new grant for a held class is
-  // dropped, so the source sees no grant until the hold ends
-  function automatic void arm(int cls);
-    holds[cls] = new;
-    holds[cls].kind = FAULT_NEW_GRANT;
-    holds[cls].action = FAULT_DROP;
-    holds[cls].src = DEST;
-    holds[cls].dst = SOURCE;
-    holds[cls].cls = cls;
-    tb_top.h.model.add_rule(holds[cls]);
+  task automatic release_grants();
+    for (int c = 0; c < RSF_NUM_CLASSES; c++)
+    for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].grant_freeze[DEST][SOURCE][c] = -1;
+  endtask
+
+  // Newest limit the destination has sent for a class, whatever the planes made of it
+  function automatic int granted(int cls);
+    int value = -1;
+    for (int p = 0; p < TB_NUM_PLANES; p++) begin
+      int real_limit = tb_top.h.plane[p].grant_real[DEST][SOURCE][cls];
+      if (real_limit >= 0 && (value < 0 || rsf_seq_diff(real_limit, value) < RSF_SEQ_HALF))
+        value = real_limit;
+    end
+    return value;
   endfunction
 
-  initial if (tb_top.h.selected("top_spr_gc_first")) begin
-    forever begin
-      wait (holding);
-      for (int c = 0; c < RSF_NUM_CLASSES; c++) if (held_mask[c]) arm(c);
-      while (holding) begin
-        tb_top.h.wait_cycles(1);
-        for (int c = 0; c < RSF_NUM_CLASSES; c++) if (held_mask[c] && holds[c].fired) arm(c);
-      end
-      for (int c = 0; c < RSF_NUM_CLASSES; c++)
-      if (held_mask[c] && !holds[c].fired) holds[c].after = 64'h7FFF_FFFF_FFFF_FFFF;
-    end
-  end
-
-  // One case: 12 packets in each class of gc_mask and be_mask, BE queued first, all
-  // held until the host is done, then released at once. Every cycle we follow the cells
-  // that left per flow and the limit the source holds, and a BE packet whose first cell
-  // leaves while a GC flow has held the credit for its next packet for LEAD cycles or
-  // more is a fault.
+  // One case: 12 packets in each class of gc_mask and be_mask, BE queued first, with no new
+  // credit reaching the source until the host is done. Every cycle we follow the cells that left
+  // per flow and the limit the source holds. Packets are charged in the order they leave, each
+  // once its credit has reached the source, so when a packet leaves, the source held every
+  // limit that left the plane CTL_SKEW cycles before the latest credit time so far, and the
+  // limit that charged the last packet of each class. A BE packet that leaves while such a limit
+  // covers the next packet of a GC class is a fault.
   task automatic run_case(string name, bit [RSF_NUM_CLASSES-1:0] gc_mask,
                           bit [RSF_NUM_CLASSES-1:0] be_mask);
     int prefix[RSF_NUM_CLASSES][PACKETS+1];
     int start_seq[RSF_NUM_CLASSES];
     int started[RSF_NUM_CLASSES];
-    int finished[RSF_NUM_CLASSES];
+    int credit_now[RSF_NUM_CLASSES];
     longint covered_since[RSF_NUM_CLASSES][PACKETS];
+    int charged_credit[RSF_NUM_CLASSES];
+    int skew_credit[RSF_NUM_CLASSES];
+    longint history_time[RSF_NUM_CLASSES][$];
+    int history_credit[RSF_NUM_CLASSES][$];
+    longint earliest;
     string order;
+    int cases;
     int violations;
     int be_before_last_gc;
     int unstarted;
-    longint armed;
     longint release_cycle;
-    longint last_cell_at[RSF_NUM_CLASSES];
-    longint gap_min;
-    longint gap_max;
-    int gaps;
     bit [RSF_NUM_CLASSES-1:0] used;
 
     used = gc_mask | be_mask;
@@ -76,12 +79,12 @@ module tb_top_spr_gc_first;
         tb_top.h.sb.error($sformatf("%s: flow %0d>%0d c%0d holds no limit", name, SOURCE, DEST, c));
       prefix[c][0] = 0;
       started[c] = 0;
-      finished[c] = 0;
+      charged_credit[c] = -1;
+      skew_credit[c] = -1;
       for (int k = 0; k < PACKETS; k++) covered_since[c][k] = -1;
     end
 
-    held_mask = used;
-    holding = 1;
+    freeze_grants(used);
     tb_top.h.wait_cycles(2);
     for (int c = 0; c < RSF_NUM_CLASSES; c++)
     if (be_mask[c])
@@ -98,6 +101,22 @@ module tb_top_spr_gc_first;
     while (!tb_top.h.drv[SOURCE].idle()) tb_top.h.wait_cycles(16);
     tb_top.h.wait_cycles(HOLD_SETTLE);
 
+    // The destination learns the whole backlog from a refresh and fills every window
+    begin
+      longint start = tb_top.h.cycle;
+      bit waiting;
+      do begin
+        waiting = 0;
+        for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+          int flow = rsf_flow(SOURCE, DEST, c);
+          if (used[c] && (granted(c) < 0 ||
+              rsf_seq_diff(granted(c), tb_top.h.model.last_req[flow].next_seq) < RSF_WINDOW))
+            waiting = 1;
+        end
+        if (waiting) tb_top.h.wait_cycles(16);
+      end while (waiting && tb_top.h.cycle - start < 2 * tb_top.h.cfg.refresh);
+    end
+
     // The requests have reached the destination, so they give the first sequence number
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       int flow = rsf_flow(SOURCE, DEST, c);
@@ -107,33 +126,35 @@ module tb_top_spr_gc_first;
       start_seq[c] = tb_top.h.model.last_req[flow].next_seq;
       if (tb_top.h.model.seq_valid[flow] && tb_top.h.model.seq_next[flow] != start_seq[c])
         tb_top.h.sb.error($sformatf("%s: class %0d sent cells during the hold", name, c));
+      $display("%s: class %0d granted up to %0d cells ahead while frozen", name, c,
+               granted(c) < 0 ? -1 : rsf_seq_diff(granted(c), start_seq[c]));
     end
     release_cycle = tb_top.h.cycle;
-    holding = 0;
+    release_grants();
     $display("%s: %0d packets per class queued, grants released at cycle %0d", name, PACKETS,
              release_cycle);
 
     order = "";
+    cases = 0;
     violations = 0;
-    armed = 0;
-    gaps = 0;
-    gap_min = 0;
-    gap_max = 0;
+    earliest = -1;
     do begin
-      bit pending;
       tb_top.h.wait_cycles(1);
 
-      // credit for the GC packets not started yet
+      // credit of every class as the planes deliver it, and when each packet became covered
       for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
         int flow = rsf_flow(SOURCE, DEST, c);
-        int credit;
-        if (!gc_mask[c]) continue;
-        credit = tb_top.h.model.limit_valid[flow] ?
+        if (!used[c]) continue;
+        credit_now[c] = tb_top.h.model.limit_valid[flow] ?
             rsf_seq_diff(tb_top.h.model.limit[flow], start_seq[c]) : 0;
-        if (credit >= TB_SEQ_MOD / 2) credit = 0;
+        if (credit_now[c] >= RSF_SEQ_HALF) credit_now[c] = 0;
+        if (history_credit[c].size() == 0 || history_credit[c][$] != credit_now[c]) begin
+          history_time[c].push_back(tb_top.h.cycle);
+          history_credit[c].push_back(credit_now[c]);
+        end
         for (int k = started[c]; k < PACKETS; k++)
-        if (credit < prefix[c][k+1]) covered_since[c][k] = -1;
-        else if (covered_since[c][k] < 0) covered_since[c][k] = tb_top.h.cycle;
+        if (credit_now[c] >= prefix[c][k+1] && covered_since[c][k] < 0)
+          covered_since[c][k] = tb_top.h.cycle;
       end
 
       // packets whose first cell has reached a plane
@@ -143,37 +164,42 @@ module tb_top_spr_gc_first;
         if (!used[c] || !tb_top.h.model.seq_valid[flow]) continue;
         sent = rsf_seq_diff(tb_top.h.model.seq_next[flow], start_seq[c]);
         while (started[c] < PACKETS && sent > prefix[c][started[c]]) begin
-          // cycles from the last cell of a packet to the first of the next one of its VOQ
-          if (order.len() != 0 && int'(order[order.len()-1]) - 48 == c) begin
-            longint gap = tb_top.h.cycle - last_cell_at[c];
-            if (gaps == 0 || gap < gap_min) gap_min = gap;
-            if (gaps == 0 || gap > gap_max) gap_max = gap;
-            gaps++;
+          int k = started[c];
+          int rival = -1;
+          if (covered_since[c][k] < 0) begin
+            tb_top.h.sb.error($sformatf("%s: c%0d packet %0d left with no limit seen to cover it",
+                                        name, c, k));
+            covered_since[c][k] = tb_top.h.cycle;
           end
+          if (covered_since[c][k] > earliest) earliest = covered_since[c][k];
+          charged_credit[c] = -1;
+          foreach (history_time[c][i])
+          if (history_time[c][i] <= covered_since[c][k]) charged_credit[c] = history_credit[c][i];
+          for (int g = 0; g < RSF_NUM_CLASSES; g++) begin
+            skew_credit[g] = -1;
+            foreach (history_time[g][i])
+            if (history_time[g][i] <= earliest - CTL_SKEW) skew_credit[g] = history_credit[g][i];
+          end
+
           order = {order, $sformatf("%0d", c)};
-          if (be_mask[c])
-            for (int g = 0; g < RSF_NUM_CLASSES; g++)
-            if (gc_mask[g] && started[g] < PACKETS && covered_since[g][started[g]] >= 0 &&
-                tb_top.h.cycle - covered_since[g][started[g]] >= LEAD) begin
+          for (int g = 0; g < RSF_NUM_CLASSES; g++) begin
+            int known;
+            if (!gc_mask[g] || started[g] >= PACKETS || rival >= 0) continue;
+            known = charged_credit[g] > skew_credit[g] ? charged_credit[g] : skew_credit[g];
+            if (known >= prefix[g][started[g]+1]) rival = g;
+          end
+          if (rival >= 0) begin
+            cases++;
+            if (be_mask[c]) begin
               violations++;
-              $display("%s: cycle %0d, BE packet %0d of class %0d left while GC packet %0d of class %0d had held its credit since cycle %0d",
-                       name, tb_top.h.cycle, started[c], c, started[g], g,
-                       covered_since[g][started[g]]);
+              tb_top.h.sb.error($sformatf(
+                  "%s: cycle %0d, BE packet %0d of class %0d left while GC packet %0d of class %0d was covered by credit the source held since cycle %0d or earlier",
+                  name, tb_top.h.cycle, k, c, started[rival], rival, earliest));
             end
+          end
           started[c]++;
         end
-        while (finished[c] < started[c] && sent >= prefix[c][finished[c]+1]) begin
-          finished[c]++;
-          last_cell_at[c] = tb_top.h.cycle;
-        end
       end
-
-      pending = 0;
-      for (int g = 0; g < RSF_NUM_CLASSES; g++)
-      if (gc_mask[g] && started[g] < PACKETS && covered_since[g][started[g]] >= 0 &&
-          tb_top.h.cycle - covered_since[g][started[g]] >= LEAD)
-        pending = 1;
-      if (pending) armed++;
 
       unstarted = 0;
       for (int c = 0; c < RSF_NUM_CLASSES; c++) if (used[c] && started[c] < PACKETS) unstarted++;
@@ -187,16 +213,11 @@ module tb_top_spr_gc_first;
     end
     $display("%s: classes left in the order %s, %0d BE packets before the last GC packet", name,
              order, be_before_last_gc);
-    $display("%s: %0d times a packet followed one of its own VOQ, %0d to %0d cycles from its last cell",
-             name, gaps, gap_min, gap_max);
-    $display("%s: %0d cycles in which a GC packet had held its credit for %0d cycles", name,
-             armed, LEAD);
+    $display("%s: %0d choices with a covered GC packet, %0d of them BE", name, cases, violations);
     if (unstarted != 0) tb_top.h.sb.error($sformatf("%s: not every packet left", name));
-    if (armed == 0)
-      tb_top.h.sb.error($sformatf("%s: no GC packet held its credit long enough to be judged", name));
-    if (violations != 0)
-      tb_top.h.sb.error($sformatf("%s: %0d BE packets left ahead of a GC packet with credit", name,
-                                  violations));
+    if (cases < MIN_CASES)
+      tb_top.h.sb.error($sformatf("%s: only %0d choices met a covered GC packet, the test needs %0d",
+                                  name, cases, MIN_CASES));
     tb_top.h.wait_quiescent(100_000, 512);
   endtask
 
