@@ -181,10 +181,15 @@ goes out while a guaranteed window waits.
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
        gets 0.80 of the granted cells, within 0.06.
      - ``top_drr_quantum``
-   * - One flow of single-cell packets on planes of 50 cycles moves at least
-       480 cells in 6,000 cycles, first with its real backlog and then with
+   * - One flow of single-cell packets on planes of 50 cycles runs for
+       6,000 cycles with its real backlog of about 1,900 cells, and then with
        the plane model raising the reported backlog to 3,000, beyond what
-       the 2,048-cell buffer can hold.
+       the 2,048-cell buffer can hold. Completion grants alone give one
+       4-cell unit per round trip of at least 2 * (50 + 17) = 134 cycles, so
+       at most 45 units and the 64 cells of the window, 244 cells in all.
+       Both runs must move more than that, and the second at least 90% of
+       the first. The specification bounds no latency inside an endpoint, so
+       no higher least rate can be derived.
      - ``top_big_backlog``
    * - A peer that falls silent is counted lost after six refresh ticks of
        ``REFRESH - 63`` cycles, and no earlier than five. Every window of it

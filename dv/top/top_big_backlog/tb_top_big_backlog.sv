@@ -14,13 +14,20 @@ module tb_top_big_backlog;
   localparam int WARMUP_CYCLES = 1_000;
   localparam int COUNT_CYCLES = 6_000;
 
-  // A grant's round trip is at most two plane transits with their cell times plus 264 cycles for
-  // the control cell spacing, slot waits and the pipelines at both ends. The 64-cell window then
-  // moves at least COUNT_CYCLES / ROUND_TRIP_MAX * 64 = 960 cells, below what the links (1,333)
-  // and the default token bucket (1,500) allow. We require half of it. Completion grants alone
-  // give one 4-cell unit per round trip of at least 136 cycles, at most 176 cells.
-  localparam int ROUND_TRIP_MAX = 2 * (PLANE_LATENCY + RSF_CELL_BEATS) + 264;
-  localparam int MIN_CELLS = COUNT_CYCLES / ROUND_TRIP_MAX * RSF_WINDOW / 2;
+  // The specification bounds no latency inside an endpoint, from a cell's arrival to the grant
+  // it frees or from a grant to the source's go, so no least rate follows for a flow with extra
+  // grants. What does follow is a ceiling for completion grants alone. Each gives one 4-cell unit
+  // and needs the request that shows the source out of credit, so two grants are a round trip of
+  // at least two plane transits with their cells apart, 2 * (50 + 17) = 134 cycles. Over 6,000
+  // cycles that is 45 units, 180 cells, on top of the 64 cells the window can hold at the start.
+  // Each run must move more than those 244 cells, and the run with the backlog of 3,000 at least
+  // 90% of what the control run moved.
+  localparam int ROUND_TRIP_MIN = 2 * (PLANE_LATENCY + RSF_CELL_BEATS - 1);
+  localparam int COMPLETION_CEILING =
+      RSF_WINDOW + RSF_GRANT_UNIT * ((COUNT_CYCLES + ROUND_TRIP_MIN - 1) / ROUND_TRIP_MIN);
+  localparam real MIN_RATIO = 0.9;
+
+  longint control_moved = -1;
 
   function automatic longint arrived_cells();
     longint total = 0;
@@ -41,16 +48,21 @@ module tb_top_big_backlog;
     start_cells = arrived_cells();
     tb_top.h.wait_cycles(COUNT_CYCLES);
     moved = arrived_cells() - start_cells;
-    $display("%s: %0d cells of ep%0d c%0d reached ep%0d in %0d cycles, request backlog %0d (%s), at least %0d expected",
+    $display("%s: %0d cells of ep%0d c%0d reached ep%0d in %0d cycles, request backlog %0d (%s), completion grants alone give at most %0d",
              name, moved, SOURCE, CLASS_ID, DEST, COUNT_CYCLES,
              tb_top.h.model.last_req[rsf_flow(SOURCE, DEST, CLASS_ID)].backlog,
-             reported < 0 ? "as queued" : "raised on the planes", MIN_CELLS);
+             reported < 0 ? "as queued" : "raised on the planes", COMPLETION_CEILING);
     for (int p = 0; p < TB_NUM_PLANES; p++) rewrites += tb_top.h.plane[p].backlog_rewrites;
     if (reported >= 0 && rewrites == 0) tb_top.h.sb.error($sformatf("%s: no request had its backlog raised", name));
-    if (moved < MIN_CELLS)
+    if (moved <= COMPLETION_CEILING)
       tb_top.h.sb.error($sformatf(
-          "%s: %0d cells moved in %0d cycles with 50-cycle planes, the 64-cell window gives at least %0d",
-          name, moved, COUNT_CYCLES, MIN_CELLS));
+          "%s: %0d cells moved in %0d cycles, no more than completion grants alone can give (%0d)",
+          name, moved, COUNT_CYCLES, COMPLETION_CEILING));
+    if (reported < 0) control_moved = moved;
+    else if (real'(moved) < MIN_RATIO * real'(control_moved))
+      tb_top.h.sb.error($sformatf(
+          "%s: %0d cells moved, fewer than %0.0f%% of the %0d cells with the real backlog", name,
+          moved, 100.0 * MIN_RATIO, control_moved));
 
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].backlog_report[SOURCE][DEST][CLASS_ID] = -1;
     tb_top.h.wait_quiescent(100_000, 2 * tb_top.h.cfg.refresh + 512);
