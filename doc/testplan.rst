@@ -514,9 +514,14 @@ Planes
        plane never goes down.
      - ``top_plane_oneway_sched_keepalive``
    * - The active plane mask drops a plane of 190 to 200 cycles, with the
-       others at 20 to 30 cycles, at one boundary on every endpoint under
-       full credit traffic, and takes it back, three times. Every packet is
-       delivered.
+       others at 20 to 30 cycles, at one boundary on every endpoint while the
+       three peers send credit packets to endpoint 0 at full rate, and takes
+       it back, four times. The removals come under steady load, 1,000 cycles
+       after the load restarts, with single-cell packets and with 32-cell
+       packets. Each removal must find credit cells for endpoint 0 inside the
+       slow plane, and their packets are checked by name besides the
+       scoreboard. No data cell enters the plane while it is out of the mask,
+       every packet is delivered and nothing is resynced.
      - ``top_mask_slow_plane``
    * - Plane 1 delivers nothing to endpoint 2, while link credits still
        flow, until the endpoint takes the plane down, once for each of 18
