@@ -180,9 +180,10 @@ there without failing it.
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
   cells behind its charged packet holds every BE go until that update, so a
   GC VOQ that sends alone leaves a few slots empty between its packets. The
-  two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) do not
-  reach a case they can judge at their seeds, so the rule is checked only by
-  the unit test `spr_gc_hold`.
+  two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) now
+  fill both windows before the grants pass and judge every choice from the
+  cells sent. They have not been run on this RTL yet, which is reported to
+  send GC and BE packets in turn, so they stay listed.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
@@ -190,16 +191,18 @@ there without failing it.
 - `top_rob_loss_mask_close` stops on its watchdog with 385 packets
   outstanding after a slow plane leaves the active mask for the second time,
   so traffic can stall around the close cells of a removed plane. The
-  independent `top_mask_slow_plane`, which removes and restores a slow plane
-  three times, passes.
+  independent `top_mask_slow_plane`, which now removes a slow plane four
+  times while the peers send to one endpoint at full rate, has not been run
+  in that form yet.
 - A plane added to a source's transmit mask has a narrow race of the same
   kind as a removed one: data on the new plane can arrive before the control
   cell that adds it. A source whose transmit link dies after it sent the close
   cell of a removed plane, while that plane stays up at the receiver, leaves
   the receiver waiting for the gap timeout.
-- `top_armed_load_grid` reads the timebase from credit cell stamps, which now
-  carry the send time, and `top_big_backlog` checks a bound that is not
-  derived from the specification. Both are listed until they are corrected.
+- `top_armed_load_grid` now reads the timebase from keepalive stamps, and
+  `top_big_backlog` checks the ceiling of completion grants alone and a
+  comparison of its two runs, because the specification bounds no latency
+  inside an endpoint. Both stay listed until they have been run.
 - `top_changes` reads the refused-cell count once traffic is quiet, but the
   removed endpoint keeps sending a control cell to every kept endpoint about
   once per refresh period. A cell that has left the plane model but is not
