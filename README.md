@@ -182,8 +182,9 @@ there without failing it.
   GC VOQ that sends alone leaves a few slots empty between its packets. The
   two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) now
   fill both windows before the grants pass and judge every choice from the
-  cells sent. They have not been run on this RTL yet, which is reported to
-  send GC and BE packets in turn, so they stay listed.
+  cells sent. At their seeds no BE packet left ahead of a covered GC packet.
+  `top_spr_gc_first` is still listed, because its own credit tracking loses
+  two BE packets of the second case.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
@@ -191,18 +192,13 @@ there without failing it.
 - `top_rob_loss_mask_close` stops on its watchdog with 385 packets
   outstanding after a slow plane leaves the active mask for the second time,
   so traffic can stall around the close cells of a removed plane. The
-  independent `top_mask_slow_plane`, which now removes a slow plane four
-  times while the peers send to one endpoint at full rate, has not been run
-  in that form yet.
+  independent `top_mask_slow_plane`, which removes a slow plane four times
+  while the peers send to one endpoint at full rate, passes at its seed.
 - A plane added to a source's transmit mask has a narrow race of the same
   kind as a removed one: data on the new plane can arrive before the control
   cell that adds it. A source whose transmit link dies after it sent the close
   cell of a removed plane, while that plane stays up at the receiver, leaves
   the receiver waiting for the gap timeout.
-- `top_armed_load_grid` now reads the timebase from keepalive stamps, and
-  `top_big_backlog` checks the ceiling of completion grants alone and a
-  comparison of its two runs, because the specification bounds no latency
-  inside an endpoint. Both stay listed until they have been run.
 - `top_changes` reads the refused-cell count once traffic is quiet, but the
   removed endpoint keeps sending a control cell to every kept endpoint about
   once per refresh period. A cell that has left the plane model but is not
