@@ -184,10 +184,15 @@ window model.
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
        gets 0.80 of the granted cells, within 0.06.
      - ``top_drr_quantum``
-   * - One flow of single-cell packets on planes of 50 cycles moves at least
-       480 cells in 6,000 cycles, first with its real backlog and then with
+   * - One flow of single-cell packets on planes of 50 cycles runs for
+       6,000 cycles with its real backlog of about 1,900 cells, and then with
        the plane model raising the reported backlog to 3,000, beyond what
-       the 2,048-cell buffer can hold.
+       the 2,048-cell buffer can hold. Completion grants alone give one
+       4-cell unit per round trip of at least 2 * (50 + 17) = 134 cycles, so
+       at most 45 units and the 64 cells of the window, 244 cells in all.
+       Both runs must move more than that, and the second at least 90% of
+       the first. The specification bounds no latency inside an endpoint, so
+       no higher least rate can be derived.
      - ``top_big_backlog``
    * - A peer that falls silent is counted lost after six refresh ticks of
        ``REFRESH - 63`` cycles, and no earlier than five. Every window of it
@@ -422,11 +427,16 @@ Traffic and throughput
        and the run prints the rate into it.
      - ``top_incast``
    * - A source queues 12 packets of 513 to 2,048 bytes in one GC and one
-       BE class for one destination, BE first, while grants from there are
-       dropped, and then again in both GC and both BE classes. Once grants
-       pass, no BE packet starts while a GC flow has held the credit for its
-       next packet for 320 cycles, longer than one whole packet and the go
-       round trip. The run prints the order in which the classes left.
+       BE class for one destination, BE first, while the plane model rewrites
+       the destination's grants to the limits the source already holds, and
+       then again in both GC and both BE classes. Once the grants pass, both
+       windows hold credit for their next packets. Packets are charged in the
+       order they leave, each after its credit arrived, so a BE packet must
+       not leave while the source was known to hold credit for the next GC
+       packet. The source is known to hold the limit that charged the last
+       packet of that class and every limit that left the plane 72 cycles
+       before the latest credit so far.
+       The run prints the order in which the classes left.
      - ``top_spr_gc_first``
    * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
        ``tkeep`` or with an invalid destination are dropped whole and counted
@@ -439,8 +449,10 @@ Traffic and throughput
      - ``top_changes``
    * - One GC and one BE VOQ toward one destination fill while its control
        cells are held, BE first, and then again with both GC and both BE
-       classes. No BE packet is chosen while a queued GC packet was covered
-       by credit the source held before the packet ahead of it started.
+       classes, on planes of 40 cycles. The newest held control cell then
+       brings the grants of every class at once. With the same rule as
+       ``top_spr_gc_first``, judged from the cells sent, no BE packet is
+       chosen while a queued GC packet is covered by credit the source held.
      - ``top_gc_before_be``
 
 Planes
@@ -505,9 +517,14 @@ Planes
        plane never goes down.
      - ``top_plane_oneway_sched_keepalive``
    * - The active plane mask drops a plane of 190 to 200 cycles, with the
-       others at 20 to 30 cycles, at one boundary on every endpoint under
-       full credit traffic, and takes it back, three times. Every packet is
-       delivered.
+       others at 20 to 30 cycles, at one boundary on every endpoint while the
+       three peers send credit packets to endpoint 0 at full rate, and takes
+       it back, four times. The removals come under steady load, 1,000 cycles
+       after the load restarts, with single-cell packets and with 32-cell
+       packets. Each removal must find credit cells for endpoint 0 inside the
+       slow plane, and their packets are checked by name besides the
+       scoreboard. No data cell enters the plane while it is out of the mask,
+       every packet is delivered and nothing is resynced.
      - ``top_mask_slow_plane``
    * - Plane 1 delivers nothing to endpoint 2, while link credits still
        flow, until the endpoint takes the plane down, once for each of 18
@@ -709,10 +726,11 @@ integrated.
      - ``top_late_pulses``
    * - A locked endpoint is armed with a new ``TB_LOAD`` and the next pulse
        comes one cycle early, and for another endpoint one cycle late. The
-       grid does not move and no interrupt is raised. Every stamp after the
-       expected boundary equals ``TB_LOAD`` plus the cycles since that
-       boundary, and lies 4p + 4 cycles after a slot start on plane p.
-       ``TB_NOW`` agrees within 4 cycles.
+       grid does not move and no interrupt is raised. Every keepalive stamp
+       after the expected boundary equals ``TB_LOAD`` plus the cycles since
+       that boundary, and lies 4p + 4 cycles after a slot start on plane p.
+       Credit and control cells keep their send-time stamps. ``TB_NOW``
+       agrees within 4 cycles.
      - ``top_armed_load_grid``
    * - The lock puts the wrap of ``cal_time[23:0]`` three superframes and
        5,000 cycles later, and single-cell scheduled cells fill 7 of every

@@ -178,9 +178,11 @@ there without failing it.
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
   cells behind its charged packet holds every BE go until that update, so a
   GC VOQ that sends alone leaves a few slots empty between its packets. The
-  two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) do not
-  reach a case they can judge at their seeds, so the rule is checked only by
-  the unit test `spr_gc_hold`.
+  two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) now
+  fill both windows before the grants pass and judge every choice from the
+  cells sent. At their seeds no BE packet left ahead of a covered GC packet.
+  `top_spr_gc_first` is still listed, because its own credit tracking loses
+  two BE packets of the second case.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
@@ -188,16 +190,13 @@ there without failing it.
 - `top_rob_loss_mask_close` stops on its watchdog with 385 packets
   outstanding after a slow plane leaves the active mask for the second time,
   so traffic can stall around the close cells of a removed plane. The
-  independent `top_mask_slow_plane`, which removes and restores a slow plane
-  three times, passes.
+  independent `top_mask_slow_plane`, which removes a slow plane four times
+  while the peers send to one endpoint at full rate, passes at its seed.
 - A plane added to a source's transmit mask has a narrow race of the same
   kind as a removed one: data on the new plane can arrive before the control
   cell that adds it. A source whose transmit link dies after it sent the close
   cell of a removed plane, while that plane stays up at the receiver, leaves
   the receiver waiting for the gap timeout.
-- `top_armed_load_grid` reads the timebase from credit cell stamps, which now
-  carry the send time, and `top_big_backlog` checks a bound that is not
-  derived from the specification. Both are listed until they are corrected.
 - A credit flow of single-cell packets gets one packet start from its source
   every 18 cycles, which holds it to about 330 cells in 6,000 cycles
   (`top_big_backlog` at seed 155, with a backlog below 2,048 and with 3,000).
