@@ -251,6 +251,18 @@ from the decoder straight into the VOQ table. A pop reads the cell buffer and
 the link word of the VOQ head in the cycle it arrives, and ``rsf_ing_pop``
 returns the cell ``RSF_POP_LAT`` (3) cycles later after SECDED correction.
 
+A credit cell that has no room must wait at the port, never whole in the
+skid register, because a scheduled packet behind it would then wait too. We
+check the first cell of a packet at the head of the skid register, since its
+first beat selects the VOQ. At most two of its beats are taken by then, and a
+packet whose last beat is among them is a runt, which is never stored. Every
+later cell is checked before its first beat is taken, from a flop that holds
+the room for the next cell of the active packet (free cells and ``VOQ_CAP``,
+as at the head) one cycle ahead. The flop needs no margin, because no other
+cell can start at the head between the last cell start of that packet and the
+next one at the port. For example, a 96-byte credit packet that finds room
+for one cell gets its first cell stored and ``tready`` low at its fifth beat.
+
 The scheduled flag is the mode of the packet's class in the cycle of its
 first beat, so a packet never mixes modes, and packets already queued keep
 their mode when the class changes. Each packet is then served by its own
@@ -474,7 +486,8 @@ The ECC flags, the events and the VOQ updates leave flops. The register
 parity and FSM flags of ``ing_chk`` stay combinational on their flops, as in
 the other units, because rsf_sm registers them once more and a second flop
 would break its 2-cycle budget. ``s_axis_tready`` is combinational from the
-skid flops, the enable and ``sm_kill``, as before.
+skid flops, the packet state, the room flop of the next cell, the enable and
+``sm_kill``.
 
 Resequencer
 -----------

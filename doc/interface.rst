@@ -877,8 +877,11 @@ The cell buffer has 2,048 cells, of which 2,046 can hold queued packets,
 because ingress keeps two free cells back for linking.
 
 For a credit class, ``s_axis_tready`` is held low while the cell buffer cannot
-take the next cell or the VOQ would pass ``VOQ_CAP`` cells. A scheduled packet
-never holds ``tready``. At the cap, or when the cell buffer cannot take it, it
+take the next cell or the VOQ would pass ``VOQ_CAP`` cells. The hold comes at
+the first beat of a later cell, and after at most two beats of the first
+cell, so a packet of at most 32 bytes is taken whole and dropped as a runt
+without holding ``tready``. A scheduled packet never holds ``tready``. At the
+cap, or when the cell buffer cannot take it, it
 is dropped whole at ``tlast`` and counted as ``ING_SCHED_CAP``, and while the
 endpoint is not locked it is dropped as ``ING_SCHED_UNLOCKED``. The class mode is taken with the first beat of a
 packet and stays with the packet, so a packet never mixes modes. The lock is

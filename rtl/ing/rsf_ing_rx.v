@@ -168,6 +168,7 @@ module rsf_ing_rx (
   localparam integer SkidHead = 0;
   localparam integer SkidSpare = 1;
   localparam integer SkidSlots = 2;
+  localparam integer SkidTlast = RSF_EP_W + RSF_CLASS_W + RSF_MODE_W + 2;
 
   wire [                1:0] skid_valid_q;
   reg  [                1:0] skid_valid_d;
@@ -186,8 +187,10 @@ module rsf_ing_rx (
   wire [     RSF_MODE_W-1:0] beat_mode;
   wire                       beat_locked;
   wire                       beat_lost;
+  wire                       spare_tlast;
+  wire                       port_wait;
 
-  assign s_axis_tready = port_open & !skid_valid_q[SkidSpare];
+  assign s_axis_tready = port_open & !skid_valid_q[SkidSpare] & !port_wait;
   assign push = s_axis_tvalid & s_axis_tready;
   assign skid_in = {
     s_axis_tdata,
@@ -234,6 +237,7 @@ module rsf_ing_rx (
   assign beat_valid = skid_valid_q[SkidHead];
   assign {beat_tdata, beat_tkeep, beat_tlast, beat_tdest, beat_tuser, beat_mode, beat_locked,
           beat_lost} = skid_head_q;
+  assign spare_tlast = skid_valid_q[SkidSpare] & skid_spare_q[SkidTlast];
 
   // Beat context
   wire                 first;
@@ -245,6 +249,7 @@ module rsf_ing_rx (
   wire [ CellCntW-1:0] stored_before;
   wire                 giant;
   wire                 discard_before;
+  wire                 short_packet;
   wire                 want_store;
   wire                 flush;
 
@@ -258,7 +263,11 @@ module rsf_ing_rx (
   assign giant = (!first & pkt_q[PktGiant]) | (cell_start & (cells_before == MaxCells));
   assign discard_before = !first & pkt_q[PktDiscard];
   assign flush = first ? (beat_lost & !sched) : pkt_q[PktFlush];
-  assign want_store = cell_start & !giant & !discard_before & !flush;
+  // A packet whose last beat is in the skid register with its first one is a
+  // runt, so we never store it. A refusal would keep it whole in the skid and
+  // block every packet behind it.
+  assign short_packet = first & (beat_tlast | spare_tlast);
+  assign want_store = cell_start & !giant & !discard_before & !flush & !short_packet;
 
   // Free list room. We keep one free cell back so that a stored cell can
   // always be linked to its successor.
@@ -318,6 +327,40 @@ module rsf_ing_rx (
   assign credit_hold = want_store & !room & !sched;
 
   assign fire = beat_valid & !hold & !full_q[fill_q] & !credit_hold;
+
+  // Room at the port. A refused credit cell must never sit whole in the skid
+  // register, where a scheduled packet behind it would wait for good. The
+  // first cell of a packet is checked at the head, because at most two of its
+  // beats fit in the skid and a shorter packet is a runt. Every later cell is
+  // held at the port before its first beat is taken, from a flop with the
+  // room of the active packet's next cell. The flop is exact one cycle late,
+  // because no other cell starts at the head between the last cell start of
+  // that packet and the next one at the port.
+  wire next_room;
+  wire next_room_q;
+  wire next_room_err;
+  wire port_cell_start;
+  wire next_store;
+
+  assign next_room = free_ok & (occupancy_cur <= {2'b00, csr_voq_cap});
+
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_next_room (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (next_room),
+      .q    (next_room_q),
+      .err  (next_room_err)
+  );
+
+  assign port_cell_start = active_q & (beat_valid ? (beat_q == LastBeatIdx) & !beat_tlast
+                                                  : (beat_q == {BeatW{1'b0}}));
+  assign next_store = !pkt_q[PktSched] & !pkt_q[PktFlush] & !pkt_q[PktDiscard]
+      & (cells_q != MaxCells);
+  assign port_wait = port_cell_start & next_store & !next_room_q;
 
   // Packet checks on the last beat
   reg     [  KeepCntW-1:0] keep_count;
@@ -570,6 +613,7 @@ module rsf_ing_rx (
   assign ent_sched  = ent_head[EntSched];
   assign ent_data   = data_taken;
 
-  assign err        = pkt_err | full_err | skid_err | take_onehot_err | (|ent_err);
+  assign err        = pkt_err | full_err | skid_err | take_onehot_err | next_room_err
+      | (|ent_err);
 
 endmodule

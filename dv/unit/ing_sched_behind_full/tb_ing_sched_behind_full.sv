@@ -10,6 +10,7 @@ module tb_ing_sched_behind_full;
 
   int sched_wait = 0;
   int sched_wait_max = 0;
+  int held_beat = -1;
 
   // A scheduled beat may wait a few cycles for the assembly buffers, never longer
   always @(negedge clk) begin
@@ -42,6 +43,7 @@ module tb_ing_sched_behind_full;
       while (!s_axis_tready) begin
         if (waited == limit) begin
           taken = 0;
+          held_beat = beat;
           return;
         end
         @(negedge clk);
@@ -90,7 +92,10 @@ module tb_ing_sched_behind_full;
       send_packet(1, SCHED_CLASS, 64, 5000, taken);
       if (!taken) fail("scheduled packet behind the held credit cell never taken");
     end else begin
-      if (!s_axis_tlast) fail("credit packet held before its last cell");
+      if (held_beat != 4)
+        fail($sformatf("credit packet held at beat %0d, not at the first beat of its second cell",
+                       held_beat));
+      if (dut.free_cells != free_before - 1) fail("first cell of the held credit packet not stored");
     end
     repeat (100) @(negedge clk);
     $display("longest wait of a scheduled beat %0d cycles", sched_wait_max);
