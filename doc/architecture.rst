@@ -890,7 +890,7 @@ never load or start a cell in the same cycle.
        written back
    * - S + 3
      - rsf_ing returns the cell, the header is built and the cell is loaded
-       into the transmitter
+       into the transmitter, unless the plane has gone down meanwhile
    * - S + 4
      - Beat 0 is on the wire, which is the cycle of the stamp
    * - S + 5
@@ -928,6 +928,19 @@ Credit packets
    credit cell takes the next slot of any plane that is active and in the
    destination's receive mask, and its number is ``crd_go_seq`` plus its
    index in the packet.
+
+   A link restart between the decision and the load clears the plane's
+   credit, so rsf_spr refuses a credit cell whose plane has no credit or is
+   down at the load. It keeps the payload (``kept_data_q``) and flags, and
+   the selector keeps the VOQ and number (``u_kept``). From the decision of
+   that same cycle on, the kept cell takes the place of the packet's next
+   cell, and no newer credit cell is taken until it has been loaded, which
+   keeps the flow in sequence order for the receiver's loss rule. The load
+   of one plane is in the decision cycle of the next, except from plane 3 to
+   plane 0, so a refused cell usually leaves four cycles later on the next
+   plane. The path of the kept cell is judged in the preparation cycle like
+   that of the packet, from the third pipeline stage when the cell is not
+   kept yet. A disable drops the kept cell.
 
    The VOQ in progress cannot be charged for its next packet, because rsf_crd
    learns that packet's length only from the VOQ update of the current

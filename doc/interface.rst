@@ -833,6 +833,15 @@ a GC VOQ has a charged packet that is not finished and more cells queued
 behind it, no BE packet is charged. A packet whose destination can no longer
 be reached waits until a plane comes back.
 
+A plane can go down between the choice of a cell and its start, and then
+the cell is not started on it. A credit cell is kept and takes the next slot
+of a plane that may carry it and holds a link credit, before any later cell
+of its packet, so the cells of a flow still leave in sequence order. For
+example, when plane 2 goes down between choosing cell 7 of a packet and
+loading it, cell 7 goes in the next slot of plane 3 and cell 8 follows in a
+later slot. A scheduled cell, control cell or keepalive chosen for such a
+slot is not sent, and the scheduled cell's sequence number is used.
+
 A calendar entry with its valid bit set names a destination and class. When
 the endpoint is locked and past its quiet period, and the head packet of that
 VOQ is scheduled, the slot sends the VOQ's next cell as a scheduled cell with

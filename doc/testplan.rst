@@ -849,8 +849,10 @@ cycle. A failed property fails the test.
      - Window bound, reserved space against the credit space, and no VOQ
        eligible in the quiet period.
    * - ``rsf_spr_sva``
-     - Plane link handshakes, control cells held until taken, and plane
-       state.
+     - Plane link handshakes, control cells held until taken, plane state,
+       no cell started without a link credit, and a credit cell refused at
+       its load sent again with its number and payload before any newer
+       credit cell.
    * - ``rsf_rob_sva``, ``rsf_rsm_sva``
      - Handshakes, read latency of two cycles, memory ownership, window
        bound, and credit packets sent whole.

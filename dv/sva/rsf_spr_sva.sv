@@ -13,6 +13,7 @@ module rsf_spr_sva (
     input logic         sm_kill,
     input logic         ing_cell_valid,
     input logic [  1:0] ing_cell_tag,
+    input logic         ing_cell_uncorr,
     input logic         spr_pop_valid,
     input logic [  5:0] spr_pop_voq,
     input logic         spr_go_valid,
@@ -45,6 +46,7 @@ module rsf_spr_sva (
     input logic         ld_valid,
     input logic [  1:0] ld_kind,
     input logic         ld_close,
+    input logic         ld_kept,
     input logic [  1:0] ld_plane,
     input logic [  5:0] ld_voq,
     input logic [ 11:0] ld_seq,
@@ -97,6 +99,7 @@ module rsf_spr_sva (
   logic   [5:0] go_voq_q;
   logic   [5:0] sent_q;
   logic         ld_credit;
+  logic         ld_fresh;
   logic         ld_sched;
   logic   [1:0] granted_count;
   grant_t       granted_head;
@@ -107,6 +110,7 @@ module rsf_spr_sva (
   end
 
   assign ld_credit = ld_valid && ld_kind == KindCredit;
+  assign ld_fresh  = ld_credit && !ld_kept;
   assign ld_sched  = ld_valid && ld_kind == KindSched;
 
   // A VOQ's first cell of one kind after a cell of the other kind waits for
@@ -158,7 +162,7 @@ module rsf_spr_sva (
       if (crd_go_done && crd_go_ok && go_outstanding_q && crd_go_len != 0) begin
         granted_q.push_back('{voq: go_voq_q, seq: crd_go_seq, len: crd_go_len});
       end
-      if (ld_credit && granted_q.size() != 0) begin
+      if (ld_fresh && granted_q.size() != 0) begin
         if (sent_q + 1'b1 == granted_q[0].len) begin
           void'(granted_q.pop_front());
           sent_q <= '0;
@@ -184,11 +188,45 @@ module rsf_spr_sva (
 
   // Every credit cell belongs to a granted packet and takes the next number
   a_credit_cell_granted :
-  assert property (ld_credit && csr_enable |-> granted_count != 2'd0);
+  assert property (ld_fresh && csr_enable |-> granted_count != 2'd0);
 
   a_credit_cell_numbered :
-  assert property (ld_credit && csr_enable && granted_count != 2'd0 |->
+  assert property (ld_fresh && csr_enable && granted_count != 2'd0 |->
                    ld_voq == granted_head.voq && ld_seq == granted_head.seq + 12'(sent_q));
+
+  // A good credit cell that reaches the load and is not loaded is kept. It
+  // comes back with its number and payload before any newer credit cell.
+  logic         kept_q;
+  logic [  5:0] kept_voq_q;
+  logic [ 11:0] kept_seq_q;
+  logic [511:0] kept_payload_q;
+  logic         credit_unloaded;
+
+  assign credit_unloaded = ld_credit && csr_enable && !load_any &&
+                           (ld_kept || (ing_cell_valid && !ing_cell_uncorr));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= 1'b0;
+    end else if (!csr_enable) begin
+      kept_q <= 1'b0;
+    end else if (credit_unloaded) begin
+      kept_q     <= 1'b1;
+      kept_voq_q <= ld_voq;
+      kept_seq_q <= ld_seq;
+      if (!ld_kept) kept_payload_q <= load_payload;
+    end else if (ld_kept && load_any) begin
+      kept_q <= 1'b0;
+    end
+  end
+
+  a_kept_first :
+  assert property (ld_fresh && csr_enable |-> !kept_q);
+
+  a_kept_resent :
+  assert property (ld_credit && ld_kept && csr_enable |->
+                   kept_q && ld_voq == kept_voq_q && ld_seq == kept_seq_q &&
+                   load_payload == kept_payload_q);
 
   // Pops toward ing
   a_pop_reaches_load :
@@ -206,7 +244,10 @@ module rsf_spr_sva (
   )));
 
   a_cell_returned :
-  assert property ((ld_credit || ld_sched) |-> ing_cell_valid && ing_cell_tag == ld_plane);
+  assert property ((ld_fresh || ld_sched) |-> ing_cell_valid && ing_cell_tag == ld_plane);
+
+  a_kept_no_pop :
+  assert property (ld_kept |-> ld_credit && !ing_cell_valid);
 
   // Control cells from crd are held until taken
   // The payload carries absolute fields and is rebuilt every cycle, so only
@@ -391,6 +432,7 @@ bind rsf_spr rsf_spr_sva u_spr_sva (
     .sm_kill          (sm_kill),
     .ing_cell_valid   (ing_cell_valid),
     .ing_cell_tag     (ing_cell_tag),
+    .ing_cell_uncorr  (ing_cell_uncorr),
     .spr_pop_valid    (spr_pop_valid),
     .spr_pop_voq      (spr_pop_voq),
     .spr_go_valid     (spr_go_valid),
@@ -423,6 +465,7 @@ bind rsf_spr rsf_spr_sva u_spr_sva (
     .ld_valid         (ld_valid),
     .ld_kind          (ld_kind),
     .ld_close         (ld_close),
+    .ld_kept          (ld_kept),
     .ld_plane         (ld_plane),
     .ld_voq           (ld_voq),
     .ld_seq           (ld_seq),

@@ -613,7 +613,6 @@ module rsf_ing_rx (
   assign ent_sched  = ent_head[EntSched];
   assign ent_data   = data_taken;
 
-  assign err        = pkt_err | full_err | skid_err | take_onehot_err | next_room_err
-      | (|ent_err);
+  assign err        = pkt_err | full_err | skid_err | take_onehot_err | next_room_err | (|ent_err);
 
 endmodule

@@ -151,6 +151,11 @@ module rsf_spr (
   wire                               ld_close_cell;
   wire                               ld_sched;
   wire                               ld_keepalive;
+  wire                               ld_kept;
+  wire                               ld_returned;
+  wire                               link_ok;
+  wire                               data_ok;
+  wire                               data_refused;
   wire                               load_any;
   wire    [              Planes-1:0] load;
   wire    [             HdrTopW-1:0] load_hdr_top;
@@ -162,6 +167,10 @@ module rsf_spr (
   wire    [      RSF_CTL_BODY_W-1:0] tx_body;
   wire    [           RSF_TMO_W-1:0] ld_ka_count;
   wire    [RSF_NUM_EP*RSF_SEQ_W-1:0] ctl_seq;
+  reg     [       RSF_CELL_BITS-1:0] kept_data_q;
+  wire    [              FlagsW-1:0] kept_flags_q;
+  wire    [              FlagsW-1:0] cell_flags;
+  wire                               kept_err;
   wire    [          RSF_NUM_EP-1:0] ctl_seq_err;
   wire    [           RSF_SEQ_W-1:0] ctl_seq_peer;
 
@@ -351,6 +360,7 @@ module rsf_spr (
       .tx_ka_due         (tx_ka_due),
       .rx_quiet          (rx_quiet),
       .peer_rx_mask      (peer_rx_mask),
+      .data_refused      (data_refused),
       .spr_pop_valid     (spr_pop_valid),
       .spr_pop_voq       (spr_pop_voq),
       .spr_pop_tag       (spr_pop_tag),
@@ -360,6 +370,7 @@ module rsf_spr (
       .ld_plane          (ld_plane),
       .ld_kind           (ld_kind),
       .ld_close          (ld_close),
+      .ld_kept           (ld_kept),
       .ld_voq            (ld_voq),
       .ld_seq            (ld_seq),
       .sched_miss        (sched_miss),
@@ -376,10 +387,38 @@ module rsf_spr (
 
   // An uncorrectable cell is not sent and its slot stays empty, but its
   // sequence number was used at the pop. A link restart between the decision
-  // and the load clears the plane's credit, so that cell is not sent either.
-  assign load_any     = csr_enable && tx_credit_avail[ld_plane] && !link_restart[ld_plane] &&
-                        (ld_ctrl || ld_close_cell || ld_keepalive ||
-                         (ld_cell && ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane)));
+  // and the load clears the plane's credit, and then nothing is loaded. A
+  // credit cell refused that way, or because its plane is already down, goes
+  // back to the selector with its payload kept here.
+  assign ld_returned = ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane);
+  assign link_ok = tx_credit_avail[ld_plane] && !link_restart[ld_plane];
+  assign data_ok = link_ok && plane_up[ld_plane];
+  assign data_refused = csr_enable && ld_data && (ld_kept || ld_returned) && !data_ok;
+  assign load_any = csr_enable && link_ok &&
+                    (ld_ctrl || ld_close_cell || ld_keepalive || (ld_sched && ld_returned) ||
+                     (ld_data && data_ok && (ld_kept || ld_returned)));
+
+  // Kept credit cell. The payload is not parity protected, like the other
+  // cell registers of the unit.
+  always @(posedge clk) begin
+    if (data_refused && !ld_kept) begin
+      kept_data_q <= ing_cell_data;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(FlagsW)
+  ) u_kept_flags (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (data_refused && !ld_kept),
+      .d    ({ing_cell_sop, ing_cell_eop, ing_cell_size}),
+      .q    (kept_flags_q),
+      .err  (kept_err)
+  );
+
+  assign cell_flags = ld_kept ? kept_flags_q : {ing_cell_sop, ing_cell_eop, ing_cell_size};
 
   generate
     for (g = 0; g < Planes; g = g + 1) begin : g_load
@@ -410,7 +449,8 @@ module rsf_spr (
   assign ka_body = {{KaHighW{1'b0}}, ld_ka_count, {KaPadW{1'b0}}, ld_plane};
   assign tx_body = ld_ctrl ? ctl_body : ld_close_cell ? close_body : ka_body;
 
-  assign load_payload = ld_cell ? ing_cell_data : {{(RSF_CELL_BITS - RSF_CTL_BODY_W) {1'b0}}, tx_body};
+  assign load_payload = !ld_cell ? {{(RSF_CELL_BITS - RSF_CTL_BODY_W) {1'b0}}, tx_body} :
+                        ld_kept ? kept_data_q : ing_cell_data;
 
   assign load_hdr_top = ld_ctrl ? {crd_ctl_peer, csr_ep_id, ClassZero, RSF_KIND_CTRL, ctl_seq_peer} :
                         ld_close_cell ? {ld_voq[RSF_VOQ_W-1:RSF_CLASS_W], csr_ep_id, ClassZero, RSF_KIND_CTRL,
@@ -419,7 +459,7 @@ module rsf_spr (
                         {ld_voq[RSF_VOQ_W-1:RSF_CLASS_W], csr_ep_id, ld_voq[RSF_CLASS_W-1:0],
                          ld_kind, ld_seq};
 
-  assign load_flags = ld_cell ? {ing_cell_sop, ing_cell_eop, ing_cell_size} : SingleCellFlags;
+  assign load_flags = ld_cell ? cell_flags : SingleCellFlags;
 
   assign spr_ctl_ready = ld_ctrl;
 
@@ -718,7 +758,7 @@ module rsf_spr (
   assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
                                    granted_err | (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
-                                   (|peer_mask_err) | send_time_err | close_err;
+                                   (|peer_mask_err) | send_time_err | close_err | kept_err;
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
   assign spr_chk[RSF_CHK_TVEC] = 1'b0;
   assign spr_chk[RSF_CHK_RELCMP] = 1'b0;

@@ -7,6 +7,8 @@
 // active mask carries only keepalives and its owed close cells. No slot is
 // decided while rsf_cal warns of a realignment or while its plane would still
 // be sending at the load, so every cell starts on the grid it was decided on.
+// A credit cell whose plane goes down before its load is kept and sent in a
+// later slot.
 module rsf_spr_sel (
     input  wire        clk,
     input  wire        rst_n,
@@ -41,6 +43,7 @@ module rsf_spr_sel (
     input  wire [ 3:0] tx_ka_due,
     input  wire [ 3:0] rx_quiet,
     input  wire [63:0] peer_rx_mask,
+    input  wire        data_refused,
     output wire        spr_pop_valid,
     output wire [ 5:0] spr_pop_voq,
     output wire [ 1:0] spr_pop_tag,
@@ -50,6 +53,7 @@ module rsf_spr_sel (
     output wire [ 1:0] ld_plane,
     output wire [ 1:0] ld_kind,
     output wire        ld_close,
+    output wire        ld_kept,
     output wire [ 5:0] ld_voq,
     output wire [11:0] ld_seq,
     output wire        sched_miss,
@@ -61,8 +65,9 @@ module rsf_spr_sel (
   `include "rsf_regs.vh"
 
   localparam integer KindW = 2;
-  localparam integer StageW = 3 + RSF_PLANE_W + KindW + RSF_VOQ_W + RSF_SEQ_W;
+  localparam integer StageW = 4 + RSF_PLANE_W + KindW + RSF_VOQ_W + RSF_SEQ_W;
   localparam integer CloseBit = StageW - 3;
+  localparam integer KeptBit = StageW - 4;
   localparam integer HoldW = 3;
   localparam [HoldW-1:0] EopHoldCycles = 3'd4;
   localparam integer DecisionLead = 1;
@@ -82,7 +87,7 @@ module rsf_spr_sel (
   localparam [RSF_PHASE_W-1:0] EarlyPhase1 = PrepPhase1 - 1'b1;
   localparam [RSF_PHASE_W-1:0] EarlyPhase2 = PrepPhase2 - 1'b1;
   localparam [RSF_PHASE_W-1:0] EarlyPhase3 = PrepPhase3 - 1'b1;
-  localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 7 + RSF_EP_W;
+  localparam integer PrepW = 1 + RSF_PLANE_W + RSF_VOQ_W + 8 + RSF_EP_W;
   localparam integer EntryValidBit = 6;
   localparam integer CtlWaitW = 3;
   localparam [CtlWaitW-1:0] CtlWaitMax = 3'd7;
@@ -171,6 +176,25 @@ module rsf_spr_sel (
   wire    [      RSF_SEQ_W-1:0] pkt_seq_q;
   wire    [       RSF_EP_W-1:0] pkt_dest;
   wire                          credit_err;
+  wire                          want_next;
+  wire                          take_next;
+
+  // Credit cell kept after a refused load
+  wire                          kept_valid_q;
+  wire                          kept_valid_d;
+  wire    [      RSF_VOQ_W-1:0] kept_voq_q;
+  wire    [      RSF_SEQ_W-1:0] kept_seq_q;
+  wire    [      RSF_VOQ_W-1:0] kept_voq;
+  wire    [      RSF_SEQ_W-1:0] kept_seq;
+  wire    [       RSF_EP_W-1:0] kept_path_dest;
+  wire                          prep_kept;
+  wire                          kept_path_q;
+  wire                          kept_in_pipe;
+  wire                          kept_held;
+  wire                          kept_open;
+  wire                          want_kept;
+  wire                          take_kept;
+  wire                          kept_err;
 
   // Pipeline
   wire    [         StageW-1:0] stage_s1;
@@ -180,6 +204,7 @@ module rsf_spr_sel (
   wire                          valid_s1;
   wire                          pop_s1;
   wire                          close_s1;
+  wire                          kept_s1;
   wire    [    RSF_PLANE_W-1:0] plane_s1;
   wire    [          KindW-1:0] kind_s1;
   wire    [      RSF_VOQ_W-1:0] voq_s1;
@@ -270,6 +295,12 @@ module rsf_spr_sel (
   assign pkt_dest = pkt_voq_q[RSF_VOQ_W-1:RSF_CLASS_W];
   assign prep_data = pkt_active_q && plane_active[prep_plane] && peer_rx_mask[{pkt_dest, prep_plane}];
 
+  // A cell refused in the decision cycle itself is in the third stage now,
+  // so we judge its path unless a cell is kept already
+  assign kept_path_dest = kept_valid_q ? kept_voq_q[RSF_VOQ_W-1:RSF_CLASS_W] :
+                          stage_s3[RSF_SEQ_W+RSF_CLASS_W+:RSF_EP_W];
+  assign prep_kept = plane_active[prep_plane] && peer_rx_mask[{kept_path_dest, prep_plane}];
+
   rsf_preg #(
       .WIDTH(PrepW)
   ) u_prep (
@@ -285,6 +316,7 @@ module rsf_spr_sel (
         entry_returning,
         prep_sched_path,
         prep_data,
+        prep_kept,
         tx_ka_due[prep_plane],
         tx_ka_due[prep_plane] && rx_quiet[prep_plane],
         close_any[prep_plane] && plane_up[prep_plane] && !plane_active[prep_plane],
@@ -298,6 +330,7 @@ module rsf_spr_sel (
         returning_q,
         sched_path_q,
         data_path_q,
+        kept_path_q,
         ka_due_q,
         ka_urgent,
         close_want_q,
@@ -344,7 +377,19 @@ module rsf_spr_sel (
   assign want_ctl = crd_ctl_valid && crd_ctl_plane_mask[plane] && plane_active[plane] &&
                     ctl_plane_ok && !ctl_busy;
 
-  assign want_data = data_path_q && pkt_active_q && !crd_quiet;
+  // A credit cell refused at its load is kept and goes in the next slot that
+  // may carry it, ahead of the packet's next cell. Nothing newer of the
+  // packet is taken while it is kept, so the cells still leave in sequence
+  // order and the receiver's loss rule never skips it.
+  assign kept_in_pipe = kept_s1 || stage_s2[KeptBit] || stage_s3[KeptBit] || ld_kept;
+  assign kept_held = data_refused || (kept_valid_q && !ld_kept);
+  assign kept_open = data_refused || (kept_valid_q && !kept_in_pipe);
+  assign kept_voq = data_refused ? ld_voq : kept_voq_q;
+  assign kept_seq = data_refused ? ld_seq : kept_seq_q;
+
+  assign want_kept = kept_open && kept_path_q && !crd_quiet;
+  assign want_next = data_path_q && pkt_active_q && !crd_quiet && !kept_held;
+  assign want_data = want_kept || want_next;
 
   // A due keepalive waits for an idle slot, unless the receiver of the plane
   // has heard nothing for a keepalive period. Then it goes ahead of control
@@ -356,6 +401,8 @@ module rsf_spr_sel (
   assign take_ka = can_send && (ka_urgent || (ka_due_q && !want_ctl && !want_data && !close_want_q));
   assign take_ctl = can_send && !ka_urgent && want_ctl && (!want_data || ctl_urgent);
   assign take_data = can_send && !ka_urgent && want_data && !(want_ctl && ctl_urgent);
+  assign take_kept = take_data && want_kept;
+  assign take_next = take_data && !want_kept;
 
   // Data and crd's control cells need an active plane, so a close never
   // meets them in one slot
@@ -408,7 +455,7 @@ module rsf_spr_sel (
       .crd_quiet       (crd_quiet),
       .plane_active    (plane_active),
       .peer_rx_mask    (peer_rx_mask),
-      .take_data       (take_data),
+      .take_data       (take_next),
       .spr_go_valid    (spr_go_valid),
       .spr_go_voq      (spr_go_voq),
       .pkt_active      (pkt_active_q),
@@ -417,15 +464,32 @@ module rsf_spr_sel (
       .credit_err      (credit_err)
   );
 
+  // Kept cell
+  assign kept_valid_d = csr_enable && (data_refused || (kept_valid_q && !ld_kept));
+
+  rsf_preg #(
+      .WIDTH(1 + RSF_VOQ_W + RSF_SEQ_W)
+  ) u_kept (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    ({kept_valid_d, kept_voq, kept_seq}),
+      .q    ({kept_valid_q, kept_voq_q, kept_seq_q}),
+      .err  (kept_err)
+  );
+
   // Pipeline to the load
   assign stage_s1_next = {
     take_sched | take_ka | take_ctl | take_data | take_close,
-    take_sched | take_data,
+    take_sched | take_next,
     take_close,
+    take_kept,
     plane,
     kind_d,
-    take_sched ? sched_voq_q : take_close ? {close_peer_q, {RSF_CLASS_W{1'b0}}} : pkt_voq_q,
-    pkt_seq_q
+    take_sched ? sched_voq_q : take_close ? {close_peer_q, {RSF_CLASS_W{1'b0}}} :
+        take_kept ? kept_voq : pkt_voq_q,
+    take_kept ? kept_seq : pkt_seq_q
   };
 
   rsf_preg #(
@@ -440,7 +504,7 @@ module rsf_spr_sel (
       .err  (err_vec[0])
   );
 
-  assign {valid_s1, pop_s1, close_s1, plane_s1, kind_s1, voq_s1, seq_s1} = stage_s1;
+  assign {valid_s1, pop_s1, close_s1, kept_s1, plane_s1, kind_s1, voq_s1, seq_s1} = stage_s1;
   assign sched_s1 = pop_s1 && (kind_s1 == RSF_KIND_SCHED);
 
   // Scheduled sequence per flow, read and written back in the pop cycle.
@@ -512,7 +576,7 @@ module rsf_spr_sel (
   assign ctl_s4 = stage_s4[StageW-1] && !stage_s4[CloseBit] &&
                   (stage_s4[RSF_SEQ_W+RSF_VOQ_W+:KindW] == RSF_KIND_CTRL);
 
-  assign {ld_valid, pop_s4, ld_close, ld_plane, ld_kind, ld_voq, ld_seq} = stage_s4;
+  assign {ld_valid, pop_s4, ld_close, ld_kept, ld_plane, ld_kind, ld_voq, ld_seq} = stage_s4;
 
   // Pops in the slot start cycle
   assign spr_pop_valid = pop_s1;
@@ -576,13 +640,13 @@ module rsf_spr_sel (
       .take_sched (take_sched),
       .sched_voq  (sched_voq_q),
       .take_data  (take_data),
-      .data_voq   (pkt_voq_q),
+      .data_voq   (take_kept ? kept_voq : pkt_voq_q),
       .entry_voq  (entry_voq),
       .credit_wait(mode_credit_wait),
       .entry_wait (entry_mode_wait),
       .err        (err_vec[9])
   );
 
-  assign sel_err = (|err_vec) | credit_err | seq_parity_err;
+  assign sel_err = (|err_vec) | credit_err | seq_parity_err | kept_err;
 
 endmodule
