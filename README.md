@@ -165,16 +165,19 @@ there without failing it.
   were first run on the merged RTL of this release and are not traced. The
   last three fail on the figure or case the test needs rather than on lost or
   corrupt data.
-- Packets are lost with no fault in five new tests: `spr_credit_restart_sweep`
-  and `top_link_credit_sweep`, where a credit cell chosen before a link
-  restart is now dropped instead of loaded without credit, and the drop is
-  not counted. In `rob_late_double`, `top_sched_late_count` and
-  `top_sched_stamp_wrap`, which step or load the timebase, scheduled packets
-  are lost without a count that the reference model expects. A cell sent
-  without its link credit is still seen once in `top_link_credit_sweep`.
-- A scheduled packet can still wait at `s_axis` behind a credit cell that
-  the full cell buffer refuses (`ing_sched_behind_full`), because the room of
-  a credit cell is decided after its beats are taken.
+- Scheduled packets are lost with no fault in three new tests that step or
+  load the timebase (`rob_late_double`, `top_sched_late_count` and
+  `top_sched_stamp_wrap`), without a count that the reference model expects.
+- `spr_credit_restart_sweep` and `top_link_credit_sweep` lost credit packets
+  because a credit cell chosen before a link restart was dropped at its load.
+  That cell is now kept and sent in a later slot, but the top-level build of
+  this change has not run yet, so both tests stay on the known failures
+  list. The cell start without a link credit that `top_link_credit_sweep`
+  saw once is not traced.
+- The port now holds a credit cell that has no room before its first beat,
+  so a scheduled packet no longer waits behind it. This has passed the
+  ingress unit tests, including `ing_sched_behind_full`, but not yet
+  `top_sched_behind_full` or any other top-level test.
 - The source charges a VOQ for its next packet only once the last cell of its
   current one has been popped, because rsf_crd learns that packet's length
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
