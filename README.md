@@ -168,12 +168,14 @@ there without failing it.
 - Scheduled packets are lost with no fault in three new tests that step or
   load the timebase (`rob_late_double`, `top_sched_late_count` and
   `top_sched_stamp_wrap`), without a count that the reference model expects.
-- `spr_credit_restart_sweep` and `top_link_credit_sweep` lost credit packets
-  because a credit cell chosen before a link restart was dropped at its load.
-  That cell is now kept and sent in a later slot, but the top-level build of
-  this change has not run yet, so both tests stay on the known failures
-  list. The cell start without a link credit that `top_link_credit_sweep`
-  saw once is not traced.
+- A credit cell chosen before a link restart is now kept and sent in a later
+  slot instead of being dropped at its load. `top_link_credit_sweep` then
+  loses no packet without a fault, but its pin model still sees one cell
+  start without a link credit, and its drop total is one below the model.
+  `spr_credit_restart_sweep` still loses packets of two flows at the
+  endpoint whose plane goes down, as cells that reach their window after it
+  has skipped them (`ROB_WINDOW`). Neither is traced, and both were run on a
+  build of the top testbench without C++ optimization.
 - The port now holds a credit cell that has no room before its first beat,
   so a scheduled packet no longer waits behind it. This has passed the
   ingress unit tests, including `ing_sched_behind_full`, but not yet
