@@ -178,8 +178,10 @@ there without failing it.
   build of the top testbench without C++ optimization.
 - The port now holds a credit cell that has no room before its first beat,
   so a scheduled packet no longer waits behind it. This has passed the
-  ingress unit tests, including `ing_sched_behind_full`, but not yet
-  `top_sched_behind_full` or any other top-level test.
+  ingress unit tests, including `ing_sched_behind_full`. `top_sched_behind_full`
+  passes, but only because its credit packet is now held at the port and the
+  scheduled packet is never offered, so it no longer judges the rule. The
+  other top-level tests of ingress have not run on this change.
 - The source charges a VOQ for its next packet only once the last cell of its
   current one has been popped, because rsf_crd learns that packet's length
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
