@@ -251,6 +251,18 @@ from the decoder straight into the VOQ table. A pop reads the cell buffer and
 the link word of the VOQ head in the cycle it arrives, and ``rsf_ing_pop``
 returns the cell ``RSF_POP_LAT`` (3) cycles later after SECDED correction.
 
+A credit cell that has no room must wait at the port, never whole in the
+skid register, because a scheduled packet behind it would then wait too. We
+check the first cell of a packet at the head of the skid register, since its
+first beat selects the VOQ. At most two of its beats are taken by then, and a
+packet whose last beat is among them is a runt, which is never stored. Every
+later cell is checked before its first beat is taken, from a flop that holds
+the room for the next cell of the active packet (free cells and ``VOQ_CAP``,
+as at the head) one cycle ahead. The flop needs no margin, because no other
+cell can start at the head between the last cell start of that packet and the
+next one at the port. For example, a 96-byte credit packet that finds room
+for one cell gets its first cell stored and ``tready`` low at its fifth beat.
+
 The scheduled flag is the mode of the packet's class in the cycle of its
 first beat, so a packet never mixes modes, and packets already queued keep
 their mode when the class changes. Each packet is then served by its own
@@ -474,7 +486,8 @@ The ECC flags, the events and the VOQ updates leave flops. The register
 parity and FSM flags of ``ing_chk`` stay combinational on their flops, as in
 the other units, because rsf_sm registers them once more and a second flop
 would break its 2-cycle budget. ``s_axis_tready`` is combinational from the
-skid flops, the enable and ``sm_kill``, as before.
+skid flops, the packet state, the room flop of the next cell, the enable and
+``sm_kill``.
 
 Resequencer
 -----------
@@ -877,7 +890,7 @@ never load or start a cell in the same cycle.
        written back
    * - S + 3
      - rsf_ing returns the cell, the header is built and the cell is loaded
-       into the transmitter
+       into the transmitter, unless the plane has gone down meanwhile
    * - S + 4
      - Beat 0 is on the wire, which is the cycle of the stamp
    * - S + 5
@@ -915,6 +928,19 @@ Credit packets
    credit cell takes the next slot of any plane that is active and in the
    destination's receive mask, and its number is ``crd_go_seq`` plus its
    index in the packet.
+
+   A link restart between the decision and the load clears the plane's
+   credit, so rsf_spr refuses a credit cell whose plane has no credit or is
+   down at the load. It keeps the payload (``kept_data_q``) and flags, and
+   the selector keeps the VOQ and number (``u_kept``). From the decision of
+   that same cycle on, the kept cell takes the place of the packet's next
+   cell, and no newer credit cell is taken until it has been loaded, which
+   keeps the flow in sequence order for the receiver's loss rule. The load
+   of one plane is in the decision cycle of the next, except from plane 3 to
+   plane 0, so a refused cell usually leaves four cycles later on the next
+   plane. The path of the kept cell is judged in the preparation cycle like
+   that of the packet, from the third pipeline stage when the cell is not
+   kept yet. A disable drops the kept cell.
 
    The VOQ in progress cannot be charged for its next packet, because rsf_crd
    learns that packet's length only from the VOQ update of the current

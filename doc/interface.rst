@@ -833,6 +833,15 @@ a GC VOQ has a charged packet that is not finished and more cells queued
 behind it, no BE packet is charged. A packet whose destination can no longer
 be reached waits until a plane comes back.
 
+A plane can go down between the choice of a cell and its start, and then
+the cell is not started on it. A credit cell is kept and takes the next slot
+of a plane that may carry it and holds a link credit, before any later cell
+of its packet, so the cells of a flow still leave in sequence order. For
+example, when plane 2 goes down between choosing cell 7 of a packet and
+loading it, cell 7 goes in the next slot of plane 3 and cell 8 follows in a
+later slot. A scheduled cell, control cell or keepalive chosen for such a
+slot is not sent, and the scheduled cell's sequence number is used.
+
 A calendar entry with its valid bit set names a destination and class. When
 the endpoint is locked and past its quiet period, and the head packet of that
 VOQ is scheduled, the slot sends the VOQ's next cell as a scheduled cell with
@@ -877,8 +886,11 @@ The cell buffer has 2,048 cells, of which 2,046 can hold queued packets,
 because ingress keeps two free cells back for linking.
 
 For a credit class, ``s_axis_tready`` is held low while the cell buffer cannot
-take the next cell or the VOQ would pass ``VOQ_CAP`` cells. A scheduled packet
-never holds ``tready``. At the cap, or when the cell buffer cannot take it, it
+take the next cell or the VOQ would pass ``VOQ_CAP`` cells. The hold comes at
+the first beat of a later cell, and after at most two beats of the first
+cell, so a packet of at most 32 bytes is taken whole and dropped as a runt
+without holding ``tready``. A scheduled packet never holds ``tready``. At the
+cap, or when the cell buffer cannot take it, it
 is dropped whole at ``tlast`` and counted as ``ING_SCHED_CAP``, and while the
 endpoint is not locked it is dropped as ``ING_SCHED_UNLOCKED``. The class mode is taken with the first beat of a
 packet and stays with the packet, so a packet never mixes modes. The lock is

@@ -163,16 +163,23 @@ there without failing it.
   were first run on the merged RTL of this release and are not traced. The
   last three fail on the figure or case the test needs rather than on lost or
   corrupt data.
-- Packets are lost with no fault in five new tests: `spr_credit_restart_sweep`
-  and `top_link_credit_sweep`, where a credit cell chosen before a link
-  restart is now dropped instead of loaded without credit, and the drop is
-  not counted. In `rob_late_double`, `top_sched_late_count` and
-  `top_sched_stamp_wrap`, which step or load the timebase, scheduled packets
-  are lost without a count that the reference model expects. A cell sent
-  without its link credit is still seen once in `top_link_credit_sweep`.
-- A scheduled packet can still wait at `s_axis` behind a credit cell that
-  the full cell buffer refuses (`ing_sched_behind_full`), because the room of
-  a credit cell is decided after its beats are taken.
+- Scheduled packets are lost with no fault in three new tests that step or
+  load the timebase (`rob_late_double`, `top_sched_late_count` and
+  `top_sched_stamp_wrap`), without a count that the reference model expects.
+- A credit cell chosen before a link restart is now kept and sent in a later
+  slot instead of being dropped at its load. `top_link_credit_sweep` then
+  loses no packet without a fault, but its pin model still sees one cell
+  start without a link credit, and its drop total is one below the model.
+  `spr_credit_restart_sweep` still loses packets of two flows at the
+  endpoint whose plane goes down, as cells that reach their window after it
+  has skipped them (`ROB_WINDOW`). Neither is traced, and both were run on a
+  build of the top testbench without C++ optimization.
+- The port now holds a credit cell that has no room before its first beat,
+  so a scheduled packet no longer waits behind it. This has passed the
+  ingress unit tests, including `ing_sched_behind_full`. `top_sched_behind_full`
+  passes, but only because its credit packet is now held at the port and the
+  scheduled packet is never offered, so it no longer judges the rule. The
+  other top-level tests of ingress have not run on this change.
 - The source charges a VOQ for its next packet only once the last cell of its
   current one has been popped, because rsf_crd learns that packet's length
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
