@@ -5,7 +5,9 @@ module tb_top_sched_pulse;
   import rsf_tb_pkg::*;
 
   localparam int STEP = 100;
-
+  localparam int EDGE_MARGIN = 8;
+  localparam int LOOK_AHEAD = 64;
+  localparam int EARLY_TRIES = 3;
 
   task automatic wait_pulse();
     longint pulses = tb_top.h.pulse.count;
@@ -30,6 +32,20 @@ module tb_top_sched_pulse;
     $display("%s handled by cycle %0d", what, tb_top.h.cycle);
   endtask
 
+  // Held cells that would fall due inside the step of a pulse STEP cycles early at cycle pulse,
+  // away from the edges where the model lets a cell go either way
+  function automatic int due_inside_step(longint pulse);
+    longint at = pulse + tb_top.h.model.lock_latency;
+    int count = 0;
+    for (int e = 0; e < TB_NUM_EP; e++)
+    foreach (tb_top.h.model.held[e][i]) begin
+      automatic rsf_sched_cell c = tb_top.h.model.held[e][i];
+      if (c.verdict == SCHED_RELEASE && c.due >= at + EDGE_MARGIN && c.due <= at + STEP - EDGE_MARGIN)
+        count++;
+    end
+    return count;
+  endfunction
+
   function automatic int late_predicted();
     int total = 0;
     for (int e = 0; e < TB_NUM_EP; e++) total += tb_top.env.predicted(e, RSF_DROP_SCHED_LATE);
@@ -52,7 +68,7 @@ module tb_top_sched_pulse;
     tb_top.env.setup();
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_INT_STATUS, 32'h7FF);
 
-    stop = tb_top.h.cycle + 7 * RSF_SF_CYCLES;
+    stop = tb_top.h.cycle + (6 + EARLY_TRIES) * RSF_SF_CYCLES;
     for (int e = 0; e < TB_NUM_EP; e++) begin
       automatic int ep = e;
       fork
@@ -67,9 +83,16 @@ module tb_top_sched_pulse;
     wait_pulse();
     expect_interrupts(0, 0, 1, "a pulse one cycle late");
 
-    // Early: the timebase jumps ahead and the cells due in between are late
+    // Early: the timebase jumps ahead and the cells due in between are late. A destination gets
+    // a scheduled cell only every 200 cycles or so, so we pass over boundaries whose step would
+    // hold none of them.
+    for (int tries = 1;; tries++) begin
+      tb_top.env.wait_mid_superframe();
+      while (tb_top.h.cycle < tb_top.h.pulse.next_pulse - STEP - LOOK_AHEAD) tb_top.h.wait_cycles(1);
+      if (tries == EARLY_TRIES || due_inside_step(tb_top.h.pulse.next_pulse - STEP) != 0) break;
+      wait_pulse();
+    end
     late_before = late_predicted();
-    tb_top.env.wait_mid_superframe();
     tb_top.h.pulse.next_pulse -= STEP;
     wait_pulse();
     expect_interrupts(1, 0, 0, "a pulse 100 cycles early");
