@@ -7,9 +7,11 @@ module tb_top_sched_backpressure;
   localparam int DEST = 1;
   localparam int SINGLE_EVENTS = 4;
   localparam int MIDDLE_EVENTS = 2;
+  localparam int TRIES_PER_EVENT = 12;
 
   int next_index;
   longint last_due;
+  longint traffic_end;
 
 
   // Next scheduled cell from SOURCE to DEST that fits: a single-cell packet, or the middle cell of
@@ -42,6 +44,7 @@ module tb_top_sched_backpressure;
     longint due;
     longint key;
     while (c == null) begin
+      if (tb_top.h.cycle > traffic_end - RSF_SF_CYCLES / 4) return;
       tb_top.h.wait_cycles(8);
       c = find_target(middle);
     end
@@ -89,7 +92,8 @@ module tb_top_sched_backpressure;
     tb_top.env.setup();
     next_index = tb_top.h.model.sched_list.size();
 
-    stop = tb_top.h.cycle + 4 * RSF_SF_CYCLES;
+    stop = tb_top.h.cycle + 5 * RSF_SF_CYCLES;
+    traffic_end = stop;
     for (int e = 0; e < TB_NUM_EP; e++) begin
       automatic int ep = e;
       fork
@@ -98,12 +102,15 @@ module tb_top_sched_backpressure;
       join_none
     end
 
-    // Events until enough of each kind had a beat waiting, with a bound on the tries
+    // Events until enough of each kind had a beat waiting, with a bound on the tries. The port
+    // carries a beat in well under half of the cycles, so most single events find it idle.
     tb_top.h.wait_cycles(4_096);
     singles = 0;
     middles = 0;
-    for (int n = 0; n < 4 * SINGLE_EVENTS && singles < SINGLE_EVENTS; n++) one_event(0, singles);
-    for (int n = 0; n < 4 * MIDDLE_EVENTS && middles < MIDDLE_EVENTS; n++) one_event(1, middles);
+    for (int n = 0; n < TRIES_PER_EVENT * SINGLE_EVENTS && singles < SINGLE_EVENTS; n++)
+      one_event(0, singles);
+    for (int n = 0; n < TRIES_PER_EVENT * MIDDLE_EVENTS && middles < MIDDLE_EVENTS; n++)
+      one_event(1, middles);
     if (singles < SINGLE_EVENTS || middles < MIDDLE_EVENTS)
       tb_top.h.sb.error($sformatf("only %0d single and %0d middle cells held off with a beat waiting",
                                   singles, middles));
