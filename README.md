@@ -161,10 +161,13 @@ there without failing it.
   `dv/known_failures.list` with what it saw: `crd_every_cycle` (a
   best-effort grant while guaranteed windows wait, which points at the turn
   register of the grant scheduler), `top_plane_oneway_sched_keepalive`,
-  `top_sched_backpressure`, `top_sched_mode` and `top_sched_pulse`. They
-  were first run on the merged RTL of this release and are not traced. The
-  last three fail on the figure or case the test needs rather than on lost or
-  corrupt data.
+  `top_sched_backpressure`, `top_sched_mode` and `top_sched_pulse`. The
+  merge that broke each one has not been found. `top_sched_pulse` and
+  `top_sched_backpressure` fail because their random traffic no longer
+  reaches the case they judge, and their stimulus has been changed to look
+  for it, but neither has been run since. In `top_sched_mode` the reference
+  model counts a few more stale control cells than the design on every
+  endpoint, and the keepalive case is not traced.
 - Packets are lost with no fault in five new tests: `spr_credit_restart_sweep`
   and `top_link_credit_sweep`, where a credit cell chosen before a link
   restart is now dropped instead of loaded without credit, and the drop is
