@@ -16,6 +16,11 @@ module tb_rob_late_double;
     return total;
   endfunction
 
+  // A VOQ named in the same slot on every plane skips the slots that start within 8 cycles of its
+  // last cell, so this calendar carries one cell per 24 cycles. One scheduled packet per 32 cycles
+  // stays below that, and the VOQ never reaches its cap.
+  localparam int SCHED_GAP = 32;
+
   // Endpoints send to their partner only, single-cell scheduled packets in 4 of every 8 slots
   initial
     if (tb_top.h.selected("rob_late_double")) begin
@@ -42,7 +47,7 @@ module tb_rob_late_double;
         automatic int ep = e;
         fork
           tb_top.env.feed(ep, stop, 16'h1 << (ep ^ 1), RSF_MIN_PKT_BYTES, 1500, 16'h1 << (ep ^ 1),
-                          90, 4, 1);
+                          90, SCHED_GAP, 1);
         join_none
       end
 

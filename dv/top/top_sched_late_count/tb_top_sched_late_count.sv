@@ -8,7 +8,9 @@ module tb_top_sched_late_count;
   localparam int NUM_STEPS = 8;
   localparam int EARLY_MIN = 21;
   localparam int EARLY_MAX = 1_500;
-  localparam int SCHED_GAP = 10;
+  // The calendar below carries one cell per 24 cycles, because a VOQ skips the slots that start
+  // within 8 cycles of its last cell, so the source offers less than that
+  localparam int SCHED_GAP = 32;
   localparam int MIN_CHECKED = 200;
 
   bit watching;

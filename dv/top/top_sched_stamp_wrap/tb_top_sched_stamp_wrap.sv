@@ -7,7 +7,9 @@ module tb_top_sched_stamp_wrap;
   localparam longint WRAP_TIME = 48'h0034_0000_0000;
   localparam longint LOAD = WRAP_TIME - 3 * RSF_SF_CYCLES - 5_000;
   localparam int NEAR_WRAP = 8;
-  localparam int SCHED_GAP = 6;
+  // Each destination gets one packet per 28 cycles on average, below the one cell per 24 cycles
+  // that its odd slots carry once the slots within 8 cycles of a VOQ's last cell are skipped
+  localparam int SCHED_GAP = 14;
   localparam int PART = 256;
   localparam int FREE_SLOT = 7;
   localparam int MIN_NEAR = 1;
