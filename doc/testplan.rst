@@ -712,9 +712,10 @@ integrated.
        ``TB_NOW`` agrees within 4 cycles.
      - ``top_armed_load_grid``
    * - The lock puts the wrap of ``cal_time[23:0]`` three superframes and
-       5,000 cycles later, and single-cell scheduled cells fill 7 of every
-       8 slots. Cells due within 8 cycles of the wrap are released, every
-       cell leaves at stamp + D, and no bound checker fires.
+       5,000 cycles later, and the calendars send single-cell scheduled
+       packets in 7 of every 8 slots. Cells due within 8 cycles of the wrap
+       are released, every cell leaves at stamp + D, and no bound checker
+       fires.
      - ``top_sched_stamp_wrap``
    * - With ``VOQ_CAP`` at 4,095 and peers that hold ``m_axis``, credit
        packets leave 2,046 cells in the cell buffer. A credit packet with a

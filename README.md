@@ -165,13 +165,17 @@ there without failing it.
   were first run on the merged RTL of this release and are not traced. The
   last three fail on the figure or case the test needs rather than on lost or
   corrupt data.
-- Packets are lost with no fault in five new tests: `spr_credit_restart_sweep`
+- Packets are lost with no fault in two new tests: `spr_credit_restart_sweep`
   and `top_link_credit_sweep`, where a credit cell chosen before a link
   restart is now dropped instead of loaded without credit, and the drop is
-  not counted. In `rob_late_double`, `top_sched_late_count` and
-  `top_sched_stamp_wrap`, which step or load the timebase, scheduled packets
-  are lost without a count that the reference model expects. A cell sent
-  without its link credit is still seen once in `top_link_credit_sweep`.
+  not counted. A cell sent without its link credit is still seen once in
+  `top_link_credit_sweep`.
+- `rob_late_double`, `top_sched_late_count` and `top_sched_stamp_wrap`
+  offered more scheduled packets than their calendars carry, because a VOQ
+  skips the slots within 8 cycles of its last cell. The excess was dropped
+  at ingress and counted as `ING_SCHED_CAP`, which the reference model does
+  not predict, so it reported those packets as lost. The tests now offer
+  less and have not been run since, so they stay listed.
 - A scheduled packet can still wait at `s_axis` behind a credit cell that
   the full cell buffer refuses (`ing_sched_behind_full`), because the room of
   a credit cell is decided after its beats are taken.
