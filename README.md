@@ -170,12 +170,10 @@ there without failing it.
   restart is now dropped instead of loaded without credit, and the drop is
   not counted. A cell sent without its link credit is still seen once in
   `top_link_credit_sweep`.
-- `rob_late_double`, `top_sched_late_count` and `top_sched_stamp_wrap`
-  offered more scheduled packets than their calendars carry, because a VOQ
-  skips the slots within 8 cycles of its last cell. The excess was dropped
-  at ingress and counted as `ING_SCHED_CAP`, which the reference model does
-  not predict, so it reported those packets as lost. The tests now offer
-  less and have not been run since, so they stay listed.
+- `top_sched_late_count` drops a cell as `SCHED_LATE` 19 cycles after a
+  forward step of 940 cycles. The specification allows such drops for cells
+  due within about S / 9 + 12 cycles of the new time, but the reference model
+  allows only 4 cycles, so it reports the packet as lost.
 - A scheduled packet can still wait at `s_axis` behind a credit cell that
   the full cell buffer refuses (`ing_sched_behind_full`), because the room of
   a credit cell is decided after its beats are taken.
