@@ -7,6 +7,14 @@ module tb_top_rob_loss_mask_close;
   localparam int SLOW = 3;
   localparam bit [3:0] NARROW = 4'hF & ~(4'h1 << SLOW);
 
+  // The load gets a process of its own, because commit_all waits for every child of its caller
+  bit load_start;
+
+  initial begin
+    wait (load_start);
+    tb_top.h.keep_loaded(16'hF, 40, 4'hF);
+  end
+
   initial if (tb_top.h.selected("top_rob_loss_mask_close")) begin
     longint boundary;
 
@@ -17,9 +25,7 @@ module tb_top_rob_loss_mask_close;
       tb_top.h.plane[p].lat_max = p == SLOW ? 200 : 30;
     end
     tb_top.h.bring_up();
-    fork
-      tb_top.h.keep_loaded(16'hF, 40, 4'hF);
-    join_none
+    load_start = 1;
     tb_top.h.wait_cycles(4_000);
 
     for (int round = 0; round < 2; round++) begin
