@@ -930,6 +930,13 @@ source's last cells on a plane it takes out of its mask. A plane that goes
 down at the source is not drained, because the cells it holds count as lost
 (`Plane selection`_).
 
+A close cell only ends a drain that has already started. The control cell
+that takes the plane out normally arrives first, because it travels on a
+plane that stays active. Should the close cell come first, the plane keeps
+draining until it stops for one of the other reasons, and gaps of that
+source are closed only by the fallback below. Every cell the source sent on
+the plane has arrived by then, so this delays skips and loses nothing.
+
 As a fallback, a window that has waited ``GAP_TIMEOUT`` cycles with a later
 cell present, or with the reported ``next_seq`` beyond ``expected``, skips to
 the next present cell or to that ``next_seq`` (at most 64 numbers) and marks
