@@ -187,11 +187,10 @@ there without failing it.
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
   it.
-- `top_rob_loss_mask_close` stops on its watchdog with 385 packets
-  outstanding after a slow plane leaves the active mask for the second time,
-  so traffic can stall around the close cells of a removed plane. The
-  independent `top_mask_slow_plane`, which removes and restores a slow plane
-  three times, passes.
+- `top_rob_loss_mask_close` now delivers every packet through both
+  removals of its slow plane, but at seed 148 ep0 counts 21 stale control
+  cells where the reference model allows 18 +/- 2. The count has not been
+  traced.
 - A plane added to a source's transmit mask has a narrow race of the same
   kind as a removed one: data on the new plane can arrive before the control
   cell that adds it. A source whose transmit link dies after it sent the close
