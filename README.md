@@ -102,7 +102,7 @@ on the final RTL described below the known issues.
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (1,906 of 1,919), 86.4% of branches (39,240 of 45,436, missed), 20 of 23 cover points hit (missed), on an earlier release. Not run on this RTL | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.4% of lines (1,968 of 1,980), 86.1% of branches (44,657 of 51,849, missed), 19 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,477 bits protected. Unprotected with a reason: 12,986 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 192,266 cells and 36,687 flip-flops, on the RTL before this release's kept credit cell and port hold. rsf_rob 40,454, rsf_spr 39,816, rsf_ing 36,598, rsf_crd 31,861, rsf_rsm 29,416, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_rob is 454 cells over its limit, and the block misses both block limits | `make synth` |
@@ -285,11 +285,13 @@ there without failing it.
   by the block's constants with no parameter to shrink them. The free map is
   checked at 128 cells and only to depth 20 since it gained a free count,
   and ownership is promised only up to the first double free (a fault).
-- Coverage misses its target: 86.4% of branches against 90%, and three
+- Coverage misses its target: 86.1% of branches against 90%, and four
   cover points are never hit (`cp_grant_resync`, `cp_restart_announced`,
-  `cp_sync_request`). These three read control-cell fields in the plane
-  model, and an earlier run on the previous release's RTL did see the sync
+  `cp_sync_request`, `cp_link_dies_mid_packet`). The first three read
+  control-cell fields in the plane model, and an earlier run did see the sync
   request and the resync grant, so the cover code itself may be at fault.
+  `cp_link_dies_mid_packet` was hit on the previous release and is not
+  traced.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
@@ -319,11 +321,13 @@ failure listed in `dv/known_failures.list` (`top_fault_campaign` 2,000 of
 2,000 flips within 1 cycle). Five listed tests passed there and came off the
 list. `make lint`, `make elab`, `make audit` and `make inject-sites` ran on
 the final RTL, and `top_mask_slow_plane` also passed at `+seed=1` to `3`.
-`make coverage`, the deliberate test bugs, `make campaign`, `make faultsim`,
-`make gls`, `make model` and the timing part of `make synth` did not run on
-this RTL, and the Yosys part of `make synth` ran on the RTL before the kept
-credit cell and the port hold. The coverage row above is that of an earlier
-release. The line number of one row of the deliberate test bugs (M036) was
+`.ci/run` on a clean clone of the landed RTL passed in 56 minutes: clean
+lint and elab, 6 of 6 proofs, `make test` with 124 passed and every failure
+listed, the coverage figures of the table, and the CI rows of the
+deliberate test bugs (27 killed, M030 waived). `make campaign`,
+`make faultsim`, `make gls`, `make model` and the timing part of
+`make synth` did not run on this RTL, and the Yosys part of `make synth` ran
+on the RTL before the kept credit cell and the port hold. The line number of one row of the deliberate test bugs (M036) was
 moved to follow an edit above it.
 
 ## Running
