@@ -61,6 +61,7 @@ module rsf_spr_sva (
 
   localparam logic [1:0] KindCredit = 2'd0;
   localparam logic [1:0] KindSched = 2'd1;
+  localparam logic [1:0] KindCtrl = 2'd2;
   localparam logic [1:0] KindKeepalive = 2'd3;
   localparam int GoLat = 4;
   localparam int PopLat = 3;
@@ -246,6 +247,11 @@ module rsf_spr_sva (
   a_cell_returned :
   assert property ((ld_fresh || ld_sched) |-> ing_cell_valid && ing_cell_tag == ld_plane);
 
+  // A good scheduled cell refused at its load is counted as a missed slot
+  a_sched_refused_counted :
+  assert property (ld_sched && csr_enable && ing_cell_valid && !ing_cell_uncorr && !load_any |=>
+                   ##1 spr_drop_evt[4]);
+
   a_kept_no_pop :
   assert property (ld_kept |-> ld_credit && !ing_cell_valid);
 
@@ -259,6 +265,10 @@ module rsf_spr_sva (
   a_ctl_held :
   assert property (disable iff (!rst_n || !csr_enable)
       crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(crd_ctl_peer));
+
+  // crd hears of a control cell only once it is loaded, and keeps it otherwise
+  a_ctl_taken_loaded :
+  assert property (spr_ctl_ready |-> load_any && ld_valid && ld_kind == KindCtrl && !ld_close);
 
   a_ctl_masks :
   assert property (spr_ctl_ready && load_any |->

@@ -153,6 +153,9 @@ module rsf_spr (
   wire                               ld_keepalive;
   wire                               ld_kept;
   wire                               ld_returned;
+  wire                               sched_refused;
+  wire                               sched_refused_q;
+  wire                               refused_err;
   wire                               link_ok;
   wire                               data_ok;
   wire                               data_refused;
@@ -389,7 +392,9 @@ module rsf_spr (
   // sequence number was used at the pop. A link restart between the decision
   // and the load clears the plane's credit, and then nothing is loaded. A
   // credit cell refused that way, or because its plane is already down, goes
-  // back to the selector with its payload kept here.
+  // back to the selector with its payload kept here. A refused scheduled cell
+  // is dropped and its slot counted as missed, a refused control cell stays
+  // with crd, and a refused keepalive stays due.
   assign ld_returned = ing_cell_valid && !ing_cell_uncorr && (ing_cell_tag == ld_plane);
   assign link_ok = tx_credit_avail[ld_plane] && !link_restart[ld_plane];
   assign data_ok = link_ok && plane_up[ld_plane];
@@ -397,6 +402,21 @@ module rsf_spr (
   assign load_any = csr_enable && link_ok &&
                     (ld_ctrl || ld_close_cell || ld_keepalive || (ld_sched && ld_returned) ||
                      (ld_data && data_ok && (ld_kept || ld_returned)));
+  assign sched_refused = csr_enable && ld_sched && ld_returned && !link_ok;
+
+  // The load of one plane shares its cycle with the decision of the next,
+  // so the refusal is counted a cycle later, where no slot is decided.
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_sched_refused (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (sched_refused),
+      .q    (sched_refused_q),
+      .err  (refused_err)
+  );
 
   // Kept credit cell. The payload is not parity protected, like the other
   // cell registers of the unit.
@@ -461,7 +481,7 @@ module rsf_spr (
 
   assign load_flags = ld_cell ? cell_flags : SingleCellFlags;
 
-  assign spr_ctl_ready = ld_ctrl;
+  assign spr_ctl_ready = ld_ctrl && load_any;
 
   // Control sequence per peer
   generate
@@ -729,7 +749,7 @@ module rsf_spr (
       drop_d[DropMisroute]    = (granted_action_q == ActMisroute);
       drop_d[DropSrcDisabled] = (granted_action_q == ActSrcDisabled);
     end
-    drop_d[DropSchedMiss] = sched_miss;
+    drop_d[DropSchedMiss] = sched_miss || sched_refused_q;
   end
 
   assign rx_cell_d = (granted_action_q == ActData) ? granted_q : {Planes{1'b0}};
@@ -758,7 +778,8 @@ module rsf_spr (
   assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
                                    granted_err | (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
-                                   (|peer_mask_err) | send_time_err | close_err | kept_err;
+                                   (|peer_mask_err) | send_time_err | close_err | kept_err |
+                                   refused_err;
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
   assign spr_chk[RSF_CHK_TVEC] = 1'b0;
   assign spr_chk[RSF_CHK_RELCMP] = 1'b0;

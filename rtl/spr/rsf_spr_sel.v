@@ -632,15 +632,16 @@ module rsf_spr_sel (
       .err  (err_vec[5])
   );
 
-  // Mode change hold
+  // Mode change hold. A kept cell renews its VOQ's hold in every cycle until
+  // it is sent, so the hold runs from its resend.
   rsf_spr_mode u_mode (
       .clk        (clk),
       .rst_n      (rst_n),
       .sm_latent  (sm_latent),
       .take_sched (take_sched),
       .sched_voq  (sched_voq_q),
-      .take_data  (take_data),
-      .data_voq   (take_kept ? kept_voq : pkt_voq_q),
+      .take_data  (take_data || kept_held),
+      .data_voq   (take_next ? pkt_voq_q : kept_voq),
       .entry_voq  (entry_voq),
       .credit_wait(mode_credit_wait),
       .entry_wait (entry_mode_wait),
