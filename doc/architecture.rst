@@ -135,9 +135,10 @@ Packet start (rsf_spr to rsf_crd)
 Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
    it (``crd_ctl_valid``, ``crd_ctl_peer``, ``crd_ctl_plane_mask``,
-   ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr writes its receive,
-   transmit and up masks into the endpoint lane, adds the header, the
-   per-peer control sequence number and the CRC-16. Close cells are built
+   ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr takes it in the cycle
+   the cell is loaded into a transmitter, not when it is chosen. It writes
+   its receive, transmit and up masks into the endpoint lane, adds the
+   header, the per-peer control sequence number and the CRC-16. Close cells are built
    in rsf_spr alone. On receive, rsf_spr checks the
    CRC-16 and passes the payload with source, plane, stamp and control
    sequence number to rsf_crd (``spr_ctl_rx_*``), which discards stale ones.
@@ -283,7 +284,11 @@ cell of the class and count down to zero. A credit head after a scheduled
 cell gets no go until the class's scheduled counter is zero, and a scheduled
 head after a credit cell takes no slot until the credit counter is zero. The
 counters are shared by the 16 VOQs of a class, so a VOQ can wait longer than
-its own cells need, but never less.
+its own cells need, but never less. A credit cell kept after a refused load
+restarts its class's credit counter in every cycle until it is loaded, so
+the hold runs from the cell's real send. Otherwise a plane that stays down
+longer than the hold would let the VOQ's scheduled packet take the slots
+ahead of the kept cell.
 
 The bounds are as follows:
 
@@ -911,6 +916,23 @@ realignment carries none. Neither case counts as a missed scheduled slot: the
 scheduled cell stays in its VOQ and leaves in the next slot its calendar gives
 it. The misses that are counted (``TX_SCHED_MISS``) are slots whose plane is
 down, not in the destination's receive mask, or out of link credit.
+
+A link restart between S - 1 and S + 3 clears the plane's credit, and the
+load stage then loads nothing. What happens next depends on the kind of the
+refused cell:
+
+* A credit cell is kept and sent in a later slot (see Credit packets below).
+* A scheduled cell has been popped already, so it is dropped and its slot is
+  counted in ``TX_SCHED_MISS``. The count is registered once more
+  (``u_sched_refused``) because the load of one plane falls in the decision
+  cycle of the next, and a miss of that decision must not merge with it. The
+  scheduled sequence number is used, so the destination sees a gap.
+* A control cell is not reported to rsf_crd, because ``spr_ctl_ready`` comes
+  with the load. rsf_crd keeps offering it, and it leaves in a later slot
+  with the same control sequence number, since that counter also moves only
+  on a load.
+* A keepalive stays due, because the keepalive timer and count also move
+  only on a load, and a close cell stays owed.
 
 Credit packets
    The selector keeps the packet in progress (VOQ, next sequence number,

@@ -839,8 +839,10 @@ of a plane that may carry it and holds a link credit, before any later cell
 of its packet, so the cells of a flow still leave in sequence order. For
 example, when plane 2 goes down between choosing cell 7 of a packet and
 loading it, cell 7 goes in the next slot of plane 3 and cell 8 follows in a
-later slot. A scheduled cell, control cell or keepalive chosen for such a
-slot is not sent, and the scheduled cell's sequence number is used.
+later slot. A scheduled cell chosen for such a slot is dropped, its
+sequence number is used and the slot is counted (``TX_SCHED_MISS``). A
+control cell is not taken from rsf_crd, so it goes in a later slot with the
+same control sequence number. A keepalive stays due.
 
 A calendar entry with its valid bit set names a destination and class. When
 the endpoint is locked and past its quiet period, and the head packet of that
@@ -1104,7 +1106,8 @@ Every drop reason has a 32-bit counter at ``0x0100 + 4 * index``.
      - slot
      - Scheduled slot missed because its plane was not active, not in the
        destination's receive mask or without a link credit. The cell stays
-       queued.
+       queued, unless it was already chosen when the plane went down and is
+       dropped.
    * - 13
      - 0x134
      - ``CTL_STALE``

@@ -401,6 +401,18 @@ expected values computed in the testbench.
        when its mark clears with its hint set in the same cycle, and a GC
        packet with nothing behind lets the BE packet be charged behind it.
      - ``spr_gc_hold``
+   * - rsf_spr alone with plane 0 looped back. The link is cut one way until
+       its silence restarts it, with ``KA_TIMEOUT`` swept over two slots so
+       that some restarts fall between the choice of a cell and its load.
+       Every control cell that rsf_crd sees taken is on the wire once, in
+       order and with consecutive control sequence numbers. Every slot that
+       the calendar gives the VOQ either starts its scheduled cell or counts
+       ``TX_SCHED_MISS``. A refused keepalive goes in the next slot. A kept
+       credit cell whose VOQ turns scheduled while the plane stays down past
+       the mode change hold is still sent, and the VOQ's cells change kind
+       only a full hold apart.
+     - ``spr_restart_ctrl``, ``spr_restart_sched``,
+       ``spr_restart_keepalive``, ``spr_restart_mode_hold``
 
 Traffic and throughput
 ======================

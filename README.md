@@ -103,7 +103,7 @@ on the final RTL described below the known issues.
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.4% of lines (1,968 of 1,980), 86.1% of branches (44,657 of 51,849, missed), 19 of 23 cover points hit (missed) | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,477 bits protected. Unprotected with a reason: 12,986 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,479 bits protected. Unprotected with a reason: 12,986 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 192,266 cells and 36,687 flip-flops, on the RTL before this release's kept credit cell and port hold. rsf_rob 40,454, rsf_spr 39,816, rsf_ing 36,598, rsf_crd 31,861, rsf_rsm 29,416, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_rob is 454 cells over its limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of two releases ago (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
@@ -192,12 +192,12 @@ there without failing it.
   start without a link credit, and its drop total is one below the model.
   `spr_credit_restart_sweep` still loses packets of two flows at the endpoint
   whose plane goes down, as cells that reach their window after it has
-  skipped them (`ROB_WINDOW`). Neither is traced. Scheduled, control and
-  keepalive cells chosen for a slot whose plane restarts before the load are
-  still not sent, and such a control cell is reported to rsf_crd as sent. The
-  mode change hold counts from the first choice of a kept cell, not from its
-  resend. The kept payload adds 512 flip-flops without parity, listed as data
-  path in `doc/register_audit.rst`.
+  skipped them (`ROB_WINDOW`). Neither is traced. The kept payload adds 512
+  flip-flops without parity, listed as data path in `doc/register_audit.rst`.
+- A scheduled cell chosen for a slot whose plane restarts before the load
+  is dropped and counted as `TX_SCHED_MISS`, so its packet is lost. Control
+  cells and keepalives in that case go in a later slot (`spr_restart_ctrl`,
+  `spr_restart_sched`, `spr_restart_keepalive`).
 - The port holds a credit cell that has no room before its first beat, so a
   scheduled packet no longer waits behind it (`ing_sched_behind_full`).
   `top_sched_behind_full` passes, but its credit packet is now held at the
