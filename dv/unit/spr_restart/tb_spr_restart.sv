@@ -1,8 +1,4 @@
-// rsf_spr cells chosen for a slot whose link restarts before the load. +test= picks the case:
-//   spr_restart_ctrl        control cells from crd on plane 0
-//   spr_restart_sched       scheduled cells of one VOQ in every slot of plane 0
-//   spr_restart_keepalive   keepalives alone on plane 0
-//   spr_restart_mode_hold   a kept credit cell whose VOQ turns scheduled
+// rsf_spr cells chosen for a slot whose link restarts before the load
 module tb_spr_restart;
 
   `include "lib_tb_check.svh"
@@ -325,6 +321,7 @@ module tb_spr_restart;
   // Counts of the load stage and the scheduled slots of plane 0
   int refused = 0;
   int credit_refused = 0;
+  int kind_refused[4] = '{0, 0, 0, 0};
   int sched_slots = 0;
   int sched_misses = 0;
   logic sched_on = 1'b0;
@@ -338,6 +335,7 @@ module tb_spr_restart;
           (dut.ld_kind != KindSched || dut.ld_returned)) begin
         refused <= refused + 1;
         if (dut.ld_kind == KindCredit) credit_refused <= credit_refused + 1;
+        kind_refused[dut.ld_kind] <= kind_refused[dut.ld_kind] + 1;
         if (dut.ld_kind == KindKeepalive) ka_refused_at.push_back(int'(cycle));
       end
       if (cal_phase == 5'(SlotCycles - 3)) sched_on_slot <= sched_on;
@@ -404,6 +402,7 @@ module tb_spr_restart;
     end
     $display("%0d control cells taken, %0d on the wire, %0d loads refused", ctl_taken.size(),
              ctl_cells.size(), refused);
+    if (kind_refused[KindCtrl] == 0) fail("no control cell was refused at its load");
     if (ctl_cells.size() != ctl_taken.size())
       fail($sformatf("%0d control cells taken but %0d sent", ctl_taken.size(), ctl_cells.size()));
     foreach (ctl_taken[i]) begin
@@ -433,6 +432,7 @@ module tb_spr_restart;
     foreach (wire_cells[i]) if (wire_cells[i].kind == KindSched) started++;
     $display("%0d scheduled slots, %0d cells started, %0d counted as missed, %0d loads refused",
              sched_slots, started, sched_misses, refused);
+    if (kind_refused[KindSched] == 0) fail("no scheduled cell was refused at its load");
     if (started + sched_misses != sched_slots)
       fail($sformatf(
            "%0d scheduled slots, but %0d cells started and %0d missed",
