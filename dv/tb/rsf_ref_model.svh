@@ -155,6 +155,7 @@ class rsf_ref_model;
   localparam int SCHED_FAR_MARGIN = 64;
   localparam int SCHED_RX_SLACK = 40;
   localparam int SCHED_STEP_NEAR = 4;
+  localparam int SCHED_STEP_LATE_EXTRA = 12;
   localparam longint SCHED_FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   bit sched_on;
@@ -170,6 +171,13 @@ class rsf_ref_model;
   // Timebase as a list of steps: cal_time in cycle x is x + step_offset[i] from step_edge[i] on
   longint step_edge[$];
   longint step_offset[$];
+
+  // After a forward step of S cycles every release queue drops its stepped cells one per 2 cycles.
+  // A plane queue holds at most one cell per 18-cycle slot of the stretch stepped over, so the
+  // cells due up to 2 * ceil(S / 18) + 12 cycles after the step may reach their head too late and
+  // be dropped as late. Cells due from late_from[i] to before late_until[i] may go either way.
+  longint late_from[$];
+  longint late_until[$];
 
   // D per superframe, counted from the lock, and class modes per endpoint from a cycle on
   longint delay_from_sf[$];
@@ -654,10 +662,21 @@ class rsf_ref_model;
   endfunction
 
   function void add_step(longint at, longint offset, longint now);
+    longint forward = offset - step_offset[$];
     step_edge.push_back(at);
     step_offset.push_back(offset);
+    if (forward > 0) begin
+      late_from.push_back(at);
+      late_until.push_back(at + 2 * ((forward + RSF_SLOT_CYCLES - 1) / RSF_SLOT_CYCLES) +
+                           SCHED_STEP_LATE_EXTRA);
+    end
     for (int e = 0; e < TB_NUM_EP; e++)
     foreach (held[e][i]) if (held[e][i].due >= now) retime(held[e][i], at, offset);
+  endfunction
+
+  function bit due_behind_step(longint due);
+    foreach (late_from[i]) if (due >= late_from[i] && due < late_until[i]) return 1;
+    return 0;
   endfunction
 
   // A held cell next to a step may leave on the old or the new grid or be dropped as late,
@@ -675,6 +694,7 @@ class rsf_ref_model;
       else judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
     end else begin
       c.due = x;
+      if (due_behind_step(x)) loosen(c, RSF_DROP_SCHED_LATE);
       list_due(c);
     end
   endfunction
@@ -919,6 +939,8 @@ class rsf_ref_model;
       judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
       return;
     end
+    if (c.verdict == SCHED_RELEASE && due_behind_step(c.due))
+      judge(c, SCHED_EITHER, RSF_DROP_SCHED_LATE);
     plane_tail[c.dst][c.plane] = c;
     held[c.dst].push_back(c);
     if (c.verdict == SCHED_RELEASE &&
