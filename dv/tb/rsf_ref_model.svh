@@ -297,11 +297,46 @@ class rsf_ref_model;
     return total;
   endfunction
 
-  function int outstanding_required();
+  // A scheduled packet with no cell sent two superframes after its last beat is not waited for.
+  // It is then taken as dropped at ingress when the test ends.
+  function int outstanding_required(longint now = -1);
     int total = 0;
     foreach (pending[f])
-    foreach (pending[f][i]) if (!pending[f][i].may_lose && !pending[f][i].must_lose) total++;
+    foreach (pending[f][i]) begin
+      rsf_packet p = pending[f][i];
+      if (p.may_lose || p.must_lose) continue;
+      if (now >= 0 && now - p.accept_time > 2 * RSF_SF_CYCLES && sched_unsent(p)) continue;
+      total++;
+    end
     return total;
+  endfunction
+
+  function bit sched_unsent(rsf_packet p);
+    return sched_on && class_mode(p.src, p.cls, p.accept_time) == RSF_MODE_SCHED &&
+        !packet_kind.exists(packet_key(rsf_flow(p.src, p.dst, p.cls), p.pkt_no));
+  endfunction
+
+  // The cap of a scheduled VOQ is not modelled, because the specification gives neither the cycle
+  // in which a cell taken by a slot leaves the VOQ count nor the one in which it frees its buffer
+  // cell. A scheduled packet of which no cell was sent while a later packet of its VOQ was, or
+  // none by the end of the test, is taken as dropped at tlast. ING_SCHED_CAP must then read
+  // exactly the number taken.
+  function bit take_sched_cap_drop(rsf_packet p);
+    if (p.may_lose || p.must_lose || !sched_unsent(p)) return 0;
+    p.must_lose = 1;
+    p.loss_reason = "scheduled packet dropped at ingress";
+    exp_drop[p.src][RSF_DROP_ING_SCHED_CAP]++;
+    packets_in[p.src]--;
+    return 1;
+  endfunction
+
+  // First cell of a scheduled packet at a plane input. Packets of its VOQ ahead of it that sent
+  // nothing were dropped at ingress.
+  function void sched_packet_started(int flow, int pkt_no);
+    foreach (pending[flow][i]) begin
+      if (pending[flow][i].pkt_no == pkt_no) break;
+      void'(take_sched_cap_drop(pending[flow][i]));
+    end
   endfunction
 
   function rsf_packet find_pending(int src, int dst, int cls, int pkt_no);

@@ -91,7 +91,7 @@ class rsf_scoreboard;
       end
       void'(model.pending[flow].pop_front());
       lost_count++;
-      if (!head.may_lose && !head.must_lose)
+      if (!model.take_sched_cap_drop(head) && !head.may_lose && !head.must_lose)
         error($sformatf(
               "ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault (next delivered is %0d)",
               ep,
@@ -169,7 +169,8 @@ class rsf_scoreboard;
         break;
       end
       lost_count++;
-      if (!head_packet.may_lose && !head_packet.must_lose)
+      if (!model.take_sched_cap_drop(head_packet) && !head_packet.may_lose &&
+          !head_packet.must_lose)
         error($sformatf("ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault", ep,
                         head_packet.pkt_no, src, dst, cls));
     end
@@ -443,6 +444,7 @@ class rsf_scoreboard;
                       model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0));
     model.sched_seq_next[flow]  = (h.seq + 1) % TB_SEQ_MOD;
     model.sched_seq_valid[flow] = 1;
+    if (cell_no == 0) model.sched_packet_started(flow, pkt_no);
     check_packet_kind(h, pkt_no);
 
     if (now < 0) begin
@@ -687,7 +689,7 @@ class rsf_scoreboard;
     foreach (model.pending[f]) begin
       foreach (model.pending[f][i]) begin
         rsf_packet p = model.pending[f][i];
-        if (p.may_lose || p.must_lose) lost_count++;
+        if (model.take_sched_cap_drop(p) || p.may_lose || p.must_lose) lost_count++;
         else
           error($sformatf(
                 "packet %0d of flow %0d>%0d c%0d (%0d bytes, accepted at %0d) never delivered",

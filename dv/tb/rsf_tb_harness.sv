@@ -351,14 +351,14 @@ module rsf_tb_harness;
     bit busy;
     do begin
       wait_cycles(32);
-      busy = model.outstanding_required() != 0;
+      busy = model.outstanding_required(cycle) != 0;
       for (int e = 0; e < NUM_EP; e++) if (!drv[e].idle()) busy = 1;
     end while (busy && cycle - start < limit);
     if (busy)
       sb.error($sformatf(
                "traffic did not drain in %0d cycles, %0d packets outstanding",
                limit,
-               model.outstanding_required()
+               model.outstanding_required(cycle)
                ));
     else $display("traffic drained at cycle %0d", cycle);
     wait_cycles(settle);
