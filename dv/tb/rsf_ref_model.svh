@@ -115,10 +115,26 @@ class rsf_ref_model;
   bit announced[RSF_NUM_EP][RSF_NUM_EP];
 
   // The design judges control cells of one peer from different planes in either order when they
-  // finish less than CTL_ORDER_WINDOW cycles apart, which is the depth of a plane receive buffer.
-  localparam int CTL_ORDER_WINDOW = RSF_RX_BUF_CELLS * RSF_CELL_BEATS;
+  // finish less than CTL_ORDER_WINDOW cycles apart, because the plane receive buffers are drained
+  // round robin.
+  localparam int CTL_ORDER_WINDOW = 72;
   rsf_ctl_seen_t ctl_recent[RSF_NUM_EP][RSF_NUM_EP][$];
-  int ctl_stale_margin[RSF_NUM_EP];
+
+  // Hold-off after a change between announcements and normal cells. The receiver drops the kind it
+  // left for nine ticks of a timer that ticks every QUIET / 16 cycles, so for more than 8 and at
+  // most 9 ticks from its own cycle of acceptance.
+  int quiet_cycles = RSF_DEF_QUIET;
+  bit ctl_last_restart[RSF_NUM_EP][RSF_NUM_EP];
+  longint ctl_change_at[RSF_NUM_EP][RSF_NUM_EP];
+
+  // CTL_STALE may read this many above or below the model. Every pair of close cells whose order
+  // decides a verdict moves the count by one at most, and only toward the order the model did not
+  // take: a pair judged in sequence order here can add a stale cell, and one judged out of order
+  // can save one. A pair with an announcement can go both ways. A cell within CTL_ORDER_WINDOW of
+  // either end of the hold-off is taken as held here and may be judged as not held, which can save
+  // one count.
+  int ctl_stale_above[RSF_NUM_EP];
+  int ctl_stale_below[RSF_NUM_EP];
   int limit[TB_NUM_FLOWS];
   bit limit_valid[TB_NUM_FLOWS];
   int seq_next[TB_NUM_FLOWS];
@@ -214,6 +230,7 @@ class rsf_ref_model;
     foreach (last_pkt[f]) last_pkt[f] = -1;
     foreach (quiet[e]) quiet[e] = 1;
     foreach (announced[e, peer]) announced[e][peer] = 1;
+    foreach (ctl_change_at[e, peer]) ctl_change_at[e][peer] = -1;
   endfunction
 
   function rsf_packet new_packet(int src, int dst, int cls, int len);
@@ -365,7 +382,8 @@ class rsf_ref_model;
       end
     end
     for (int r = 0; r < RSF_NUM_DROPS; r++) exp_drop[ep][r] = 0;
-    ctl_stale_margin[ep] = 0;
+    ctl_stale_above[ep] = 0;
+    ctl_stale_below[ep] = 0;
     sched_reset(ep);
     was_reset[ep] = 1;
     quiet[ep] = 1;
@@ -373,6 +391,7 @@ class rsf_ref_model;
     // Stale control, window and reassembly drops around a restart are counted but not predicted
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;
+      ctl_change_at[ep][peer] = -1;
       ctl_recent[ep][peer].delete();
       announced[ep][peer] = 0;
       free_mask[peer][RSF_DROP_ING_FLUSH] = 1;
@@ -420,6 +439,20 @@ class rsf_ref_model;
     // A close cell goes to the resequencer alone and never meets the control sequence check
     if (payload[RSF_CTL_CLOSE]) return 0;
     note_ctl_order(ep, peer, h.seq, restart, plane, now);
+
+    // Kind left at the last change, still held off
+    if (ctl_seq_valid[ep][peer] && ctl_change_at[ep][peer] >= 0 &&
+        restart != ctl_last_restart[ep][peer]) begin
+      longint tick = quiet_cycles / 16;
+      longint since = now - ctl_change_at[ep][peer];
+      if (since < 9 * tick + CTL_ORDER_WINDOW) begin
+        bit counted = restart || !quiet[ep];
+        bit stale_anyway = !restart && !ctl_ahead(h.seq, ctl_seq[ep][peer], 1);
+        if (counted && !stale_anyway && since > 8 * tick - CTL_ORDER_WINDOW) ctl_stale_below[ep]++;
+        if (counted) exp_drop[ep][RSF_DROP_CTL_STALE]++;
+        return 0;
+      end
+    end
     if (quiet[ep] && !restart) return 0;
 
     if (!restart && ctl_seq_valid[ep][peer]) begin
@@ -429,6 +462,9 @@ class rsf_ref_model;
         return 0;
       end
     end
+    if (ctl_seq_valid[ep][peer] && restart != ctl_last_restart[ep][peer])
+      ctl_change_at[ep][peer] = now;
+    ctl_last_restart[ep][peer] = restart;
     ctl_seq[ep][peer] = h.seq;
     ctl_seq_valid[ep][peer] = 1;
 
@@ -464,9 +500,9 @@ class rsf_ref_model;
     return !tracked_valid || (ahead != 0 && ahead < RSF_SEQ_HALF);
   endfunction
 
-  // Close pairs from different planes whose order decides a stale verdict widen the CTL_STALE
-  // margin by one each. Swapping such a pair only matters when both cells were ahead of the value
-  // tracked before the earlier one, or when either is a restart announcement.
+  // Close pairs from different planes whose order decides a stale verdict. Swapping such a pair
+  // only matters when both cells were ahead of the value tracked before the earlier one, or when
+  // either is a restart announcement.
   function void note_ctl_order(int ep, int peer, int seq, bit restart, int plane, longint now);
     rsf_ctl_seen_t seen;
 
@@ -477,10 +513,14 @@ class rsf_ref_model;
     foreach (ctl_recent[ep][peer][i]) begin
       rsf_ctl_seen_t earlier = ctl_recent[ep][peer][i];
       if (earlier.plane == plane || earlier.seq == seq) continue;
-      if (restart || earlier.restart ||
-          (ctl_ahead(earlier.seq, earlier.tracked, earlier.tracked_valid) &&
-           ctl_ahead(seq, earlier.tracked, earlier.tracked_valid)))
-        ctl_stale_margin[ep]++;
+      if (restart || earlier.restart) begin
+        ctl_stale_above[ep]++;
+        ctl_stale_below[ep]++;
+      end else if (ctl_ahead(earlier.seq, earlier.tracked, earlier.tracked_valid) &&
+                   ctl_ahead(seq, earlier.tracked, earlier.tracked_valid)) begin
+        if (ctl_ahead(seq, earlier.seq, 1)) ctl_stale_above[ep]++;
+        else ctl_stale_below[ep]++;
+      end
     end
 
     seen.finish = now;

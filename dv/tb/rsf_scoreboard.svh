@@ -712,32 +712,30 @@ class rsf_scoreboard;
     group_mask[RSF_DROP_RSM_NO_SOP] = 1;
     group_mask[RSF_DROP_RSM_LENGTH] = 1;
     for (int r = 0; r < RSF_NUM_DROPS; r++) begin
-      // Close pairs of control cells may be judged in either order, but a swap
-      // moves the count by one at a time, so the allowance stays small.
-      int margin = r == RSF_DROP_CTL_STALE ?
-          ((model.ctl_stale_margin[ep] < 2 + model.exp_drop[ep][r] / 20) ?
-           model.ctl_stale_margin[ep] : 2 + model.exp_drop[ep][r] / 20) : 0;
+      int above = r == RSF_DROP_CTL_STALE ? model.ctl_stale_above[ep] : 0;
+      int below = r == RSF_DROP_CTL_STALE ? model.ctl_stale_below[ep] : 0;
       int distance = counts[r] - model.exp_drop[ep][r];
-      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || margin != 0)
+      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || above != 0 || below != 0)
         $display(
             "ep%0d drop counter %0d: %0d (model %0d%s%s)",
             ep,
             r,
             counts[r],
             model.exp_drop[ep][r],
-            margin != 0 ? $sformatf(" +/- %0d", margin) : "",
+            above != 0 || below != 0 ? $sformatf(" -%0d/+%0d", below, above) : "",
             model.free_mask[ep][r] ? ", not predicted" : ""
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
       if (model.sched_on && is_sched_reason(r)) continue;
-      if (distance > margin || distance < -margin || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
+      if (distance > above || distance < -below || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
-              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d",
+              "ep%0d: drop counter %0d reads %0d, model expects %0d -%0d/+%0d",
               ep,
               r,
               counts[r],
               model.exp_drop[ep][r],
-              margin
+              below,
+              above
               ));
     end
     if (model.sched_on) check_sched_drops(ep, counts);
