@@ -739,9 +739,11 @@ integrated.
        fires.
      - ``top_sched_stamp_wrap``
    * - With ``VOQ_CAP`` at 4,095 and peers that hold ``m_axis``, credit
-       packets leave 2,046 cells in the cell buffer. A credit packet with a
-       16-byte last cell follows, then a 64-byte scheduled packet. The
-       scheduled packet is never held at the port for more than 16 cycles.
+       packets leave 2,046 cells in the cell buffer. A 64-byte scheduled
+       packet is then offered alone, and another right behind a 32-byte
+       credit packet, which must be taken whole as a runt. No beat of the
+       three packets waits for ``s_axis_tready``, no credit cell leaves in
+       the meantime, and ``ING_RUNT`` and ``ING_SCHED_CAP`` rise by 1 and 2.
      - ``top_sched_behind_full``
    * - Single-cell scheduled packets from endpoint 0 to endpoint 1 in 4 of
        every 8 slots of every plane, at D = 1,024, while eight pulses come
