@@ -132,7 +132,8 @@ class rsf_ref_model;
   // take: a pair judged in sequence order here can add a stale cell, and one judged out of order
   // can save one. A pair with an announcement can go both ways. A cell within CTL_ORDER_WINDOW of
   // either end of the hold-off is taken as held here and may be judged as not held, which can save
-  // one count.
+  // one count. Under load most control cells of a peer finish within 72 cycles of the next, so
+  // these bounds reach hundreds, and the scoreboard holds each side to 2 + 5% of the count.
   int ctl_stale_above[RSF_NUM_EP];
   int ctl_stale_below[RSF_NUM_EP];
   int limit[TB_NUM_FLOWS];

@@ -712,8 +712,14 @@ class rsf_scoreboard;
     group_mask[RSF_DROP_RSM_NO_SOP] = 1;
     group_mask[RSF_DROP_RSM_LENGTH] = 1;
     for (int r = 0; r < RSF_NUM_DROPS; r++) begin
-      int above = r == RSF_DROP_CTL_STALE ? model.ctl_stale_above[ep] : 0;
-      int below = r == RSF_DROP_CTL_STALE ? model.ctl_stale_below[ep] : 0;
+      // The swaps of close control cells that the specification allows give a bound of hundreds
+      // under load, so each side is cut to 2 + 5% of the count. That is tighter than the
+      // specification, and a correct design could exceed it in a busy test.
+      int cap = 2 + model.exp_drop[ep][r] / 20;
+      int above = r != RSF_DROP_CTL_STALE ? 0 :
+          model.ctl_stale_above[ep] < cap ? model.ctl_stale_above[ep] : cap;
+      int below = r != RSF_DROP_CTL_STALE ? 0 :
+          model.ctl_stale_below[ep] < cap ? model.ctl_stale_below[ep] : cap;
       int distance = counts[r] - model.exp_drop[ep][r];
       if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || above != 0 || below != 0)
         $display(
