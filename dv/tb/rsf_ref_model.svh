@@ -348,6 +348,14 @@ class rsf_ref_model;
     return 1;
   endfunction
 
+  function bit sched_in_flight(rsf_packet p);
+    for (int n = 0; n < RSF_MAX_PKT_CELLS; n++) begin
+      longint key = sched_key(p.src, p.dst, p.cls, p.pkt_no, n);
+      if (sched_cells.exists(key) && sched_cells[key].verdict == SCHED_IN_FLIGHT) return 1;
+    end
+    return 0;
+  endfunction
+
   // First cell of a scheduled packet at a plane input. Packets of its VOQ ahead of it that sent
   // nothing were dropped at ingress.
   function void sched_packet_started(int flow, int pkt_no);

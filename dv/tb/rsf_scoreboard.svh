@@ -91,15 +91,20 @@ class rsf_scoreboard;
       end
       void'(model.pending[flow].pop_front());
       lost_count++;
+      // A scheduled cell on a slow plane can still be on its way when a later packet of its stream
+      // leaves, after a forward step put its release before its arrival. Its arrival decides,
+      // since a release found then fails the order or presentation checks.
+      if (model.sched_in_flight(head)) head.may_lose = 1;
       if (!model.take_sched_cap_drop(head) && !head.may_lose && !head.must_lose)
         error($sformatf(
-              "ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault (next delivered is %0d)",
+              "ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault (next delivered is %0d)%s",
               ep,
               head.pkt_no,
               src,
               dst,
               cls,
-              pkt_no
+              pkt_no,
+              sched_fate(head)
               ));
     end
     if (!found) begin
@@ -130,6 +135,16 @@ class rsf_scoreboard;
     delivered_count++;
     delivered_bytes[ep] += bytes.size();
     delivered_packets[ep]++;
+  endfunction
+
+  // What the model knows of the first cell of a scheduled packet
+  function string sched_fate(rsf_packet p);
+    longint key = model.sched_key(p.src, p.dst, p.cls, p.pkt_no, 0);
+    rsf_sched_cell c;
+    if (!model.sched_cells.exists(key)) return "";
+    c = model.sched_cells[key];
+    return $sformatf(", its first cell sent in cycle %0d on plane %0d, arrived %0d, due %0d, verdict %0d, reason %0d, shown %0d",
+                     c.sent, c.plane, c.arrived, c.due, c.verdict, c.reason, c.shown);
   endfunction
 
   // A scheduled packet closed early with an abort beat; what came before it must be whole cells
