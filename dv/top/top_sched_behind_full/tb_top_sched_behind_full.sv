@@ -59,12 +59,16 @@ module tb_top_sched_behind_full;
     longint offered = -1;
     int held = 0;
     int waited = 0;
+    string waits = "";
     // Sample before the first wait, because a packet queued behind another is offered in the
     // cycle its predecessor is taken
     while (p.accept_time == 0 && waited < WATCH_CYCLES) begin
       if (tb_top.h.drv[VICTIM].current == p && tb_top.h.s_axis_tvalid[VICTIM] === 1'b1) begin
         if (offered < 0) offered = tb_top.h.cycle;
-        if (tb_top.h.s_axis_tready[VICTIM] !== 1'b1) held++;
+        if (tb_top.h.s_axis_tready[VICTIM] !== 1'b1) begin
+          held++;
+          waits = {waits, $sformatf(" beat %0d in cycle %0d", tb_top.h.drv[VICTIM].beat, tb_top.h.cycle)};
+        end
       end
       @(posedge tb_top.h.clk);
       #1;
@@ -80,8 +84,8 @@ module tb_top_sched_behind_full;
       $display("ep%0d: %s offered at cycle %0d, taken at cycle %0d, %0d cycles held", VICTIM, what,
                offered, p.accept_time, held);
     if (held != 0)
-      tb_top.h.sb.error($sformatf("ep%0d: s_axis_tready held low for %0d cycles on a beat of the %s",
-                                  VICTIM, held, what));
+      tb_top.h.sb.error($sformatf("ep%0d: s_axis_tready held low for %0d cycles on the %s:%s",
+                                  VICTIM, held, what, waits));
   endtask
 
   initial if (tb_top.h.selected("top_sched_behind_full")) begin
