@@ -162,13 +162,17 @@ there without failing it.
   early pulse only at a boundary where the reference model holds a cell due
   inside the step, and the second tries more often to find a held-off cell
   with a beat waiting. Their checks are unchanged.
-- The stale control count (`CTL_STALE`) is compared with the reference model
-  within a margin of 2 + 5% that the testbench sets, not the specification.
-  The model reads a few more than the design on most endpoints, and it leaves
-  out the nine-tick hold-off of the control sequence check. Whether a test
-  passes this comparison moves with the timing of a seed, as
-  `top_sched_mode` (46 against 52 on the previous release) and
-  `top_rob_loss_mask_close` (21 against 18) have shown.
+- The stale control count (`CTL_STALE`) is compared with the reference
+  model, which follows the control sequence check with its hold-off. The
+  specification lets two control cells of a peer that finish less than 72
+  cycles apart on different planes be judged in either order. The model
+  counts per endpoint the pairs whose order decides a verdict and the cells
+  near either end of a hold-off, but under load these bounds reach hundreds,
+  so the scoreboard cuts each side to 2 + 5% of the model's count. That
+  limit is tighter than the specification and could fail a correct design.
+  The model still reads a few more than the design on some endpoints, up to
+  7 of 120 in `top_sched_late_count` at `+seed=1`, and the cause is not
+  traced.
 - `top_plane_oneway_sched_keepalive` saw a credit cell sent on a plane whose
   receiver was quiet while an urgent keepalive was owed (seed 144, previous
   release). It passes on this RTL, and the case was not traced.
@@ -177,15 +181,21 @@ there without failing it.
   more than the calendar carries. A VOQ named in the same slot on every plane
   skips the slots within 8 cycles of its last cell (Plane selection), the VOQs
   reached their cap, and the excess was dropped at `tlast` and counted as
-  `ING_SCHED_CAP`, as the specification requires. The reference model does
-  not model that cap, so any test that fills a scheduled VOQ reports its
-  drops as lost packets. The tests now offer one packet per 32 cycles (per
-  14 cycles over two destinations in `top_sched_stamp_wrap`), and
-  `rob_late_double` does not check that two late drops fell in one cycle.
-- `top_sched_late_count` drops a cell as `SCHED_LATE` 19 cycles after a
-  forward step of 940 cycles. The specification allows that for cells due
-  within about S / 9 + 12 cycles of the new time, but the reference model
-  allows only 4 cycles, so it reports the packet as lost.
+  `ING_SCHED_CAP`, as the specification requires. The tests now offer one
+  packet per 32 cycles (per 14 cycles over two destinations in
+  `top_sched_stamp_wrap`), and `rob_late_double` does not check that two
+  late drops fell in one cycle.
+- The reference model does not model the cap of a scheduled VOQ, because the
+  specification does not give the cycle in which a cell taken by a slot
+  leaves the VOQ count or frees its buffer cell. It takes a scheduled packet
+  of which no cell was sent as dropped at ingress and requires
+  `ING_SCHED_CAP` to read exactly that number. A design that drops and
+  counts a scheduled packet below its cap would therefore pass.
+- After a forward timebase step of S cycles the reference model lets a
+  scheduled cell due up to 2 * ceil(S / 18) + 12 cycles later be released or
+  dropped as late. The specification gives that window only as about
+  S / 9 + 12 cycles, so the model takes its own bound from one cell per
+  plane and slot, which can be up to two cycles wider.
 - A credit cell chosen before a link restart is kept and sent in a later
   slot instead of being dropped at its load. `top_link_credit_sweep` then
   loses no packet without a fault, but its pin model still sees one cell
@@ -200,9 +210,12 @@ there without failing it.
   path in `doc/register_audit.rst`.
 - The port holds a credit cell that has no room before its first beat, so a
   scheduled packet no longer waits behind it (`ing_sched_behind_full`).
-  `top_sched_behind_full` passes, but its credit packet is now held at the
-  port, so the scheduled packet behind it is never offered and the test no
-  longer judges the rule.
+  `top_sched_behind_full` fills the cell buffer to 2,046 cells and offers a
+  scheduled packet alone, then one behind a 32-byte credit packet that
+  ingress must take whole as a runt. The packet behind the runt waits one
+  cycle for `s_axis_tready` on its first beat at seeds 177, 1 and 2, which
+  Ingress does not allow, so the test is listed in `dv/known_failures.list`.
+  The case is not traced.
 - The source charges a VOQ for its next packet only once the last cell of its
   current one has been popped, because rsf_crd learns that packet's length
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
