@@ -115,10 +115,27 @@ class rsf_ref_model;
   bit announced[RSF_NUM_EP][RSF_NUM_EP];
 
   // The design judges control cells of one peer from different planes in either order when they
-  // finish less than CTL_ORDER_WINDOW cycles apart, which is the depth of a plane receive buffer.
-  localparam int CTL_ORDER_WINDOW = RSF_RX_BUF_CELLS * RSF_CELL_BEATS;
+  // finish less than CTL_ORDER_WINDOW cycles apart, because the plane receive buffers are drained
+  // round robin.
+  localparam int CTL_ORDER_WINDOW = 72;
   rsf_ctl_seen_t ctl_recent[RSF_NUM_EP][RSF_NUM_EP][$];
-  int ctl_stale_margin[RSF_NUM_EP];
+
+  // Hold-off after a change between announcements and normal cells. The receiver drops the kind it
+  // left for nine ticks of a timer that ticks every QUIET / 16 cycles, so for more than 8 and at
+  // most 9 ticks from its own cycle of acceptance.
+  int quiet_cycles = RSF_DEF_QUIET;
+  bit ctl_last_restart[RSF_NUM_EP][RSF_NUM_EP];
+  longint ctl_change_at[RSF_NUM_EP][RSF_NUM_EP];
+
+  // CTL_STALE may read this many above or below the model. Every pair of close cells whose order
+  // decides a verdict moves the count by one at most, and only toward the order the model did not
+  // take: a pair judged in sequence order here can add a stale cell, and one judged out of order
+  // can save one. A pair with an announcement can go both ways. A cell within CTL_ORDER_WINDOW of
+  // either end of the hold-off is taken as held here and may be judged as not held, which can save
+  // one count. Under load most control cells of a peer finish within 72 cycles of the next, so
+  // these bounds reach hundreds, and the scoreboard holds each side to 2 + 5% of the count.
+  int ctl_stale_above[RSF_NUM_EP];
+  int ctl_stale_below[RSF_NUM_EP];
   int limit[TB_NUM_FLOWS];
   bit limit_valid[TB_NUM_FLOWS];
   int seq_next[TB_NUM_FLOWS];
@@ -155,6 +172,7 @@ class rsf_ref_model;
   localparam int SCHED_FAR_MARGIN = 64;
   localparam int SCHED_RX_SLACK = 40;
   localparam int SCHED_STEP_NEAR = 4;
+  localparam int SCHED_STEP_LATE_EXTRA = 12;
   localparam longint SCHED_FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   bit sched_on;
@@ -170,6 +188,13 @@ class rsf_ref_model;
   // Timebase as a list of steps: cal_time in cycle x is x + step_offset[i] from step_edge[i] on
   longint step_edge[$];
   longint step_offset[$];
+
+  // After a forward step of S cycles every release queue drops its stepped cells one per 2 cycles.
+  // A plane queue holds at most one cell per 18-cycle slot of the stretch stepped over, so the
+  // cells due up to 2 * ceil(S / 18) + 12 cycles after the step may reach their head too late and
+  // be dropped as late. Cells due from late_from[i] to before late_until[i] may go either way.
+  longint late_from[$];
+  longint late_until[$];
 
   // D per superframe, counted from the lock, and class modes per endpoint from a cycle on
   longint delay_from_sf[$];
@@ -206,6 +231,7 @@ class rsf_ref_model;
     foreach (last_pkt[f]) last_pkt[f] = -1;
     foreach (quiet[e]) quiet[e] = 1;
     foreach (announced[e, peer]) announced[e][peer] = 1;
+    foreach (ctl_change_at[e, peer]) ctl_change_at[e][peer] = -1;
   endfunction
 
   function rsf_packet new_packet(int src, int dst, int cls, int len);
@@ -289,11 +315,54 @@ class rsf_ref_model;
     return total;
   endfunction
 
-  function int outstanding_required();
+  // A scheduled packet with no cell sent two superframes after its last beat is not waited for.
+  // It is then taken as dropped at ingress when the test ends.
+  function int outstanding_required(longint now = -1);
     int total = 0;
     foreach (pending[f])
-    foreach (pending[f][i]) if (!pending[f][i].may_lose && !pending[f][i].must_lose) total++;
+    foreach (pending[f][i]) begin
+      rsf_packet p = pending[f][i];
+      if (p.may_lose || p.must_lose) continue;
+      if (now >= 0 && now - p.accept_time > 2 * RSF_SF_CYCLES && sched_unsent(p)) continue;
+      total++;
+    end
     return total;
+  endfunction
+
+  function bit sched_unsent(rsf_packet p);
+    return sched_on && class_mode(p.src, p.cls, p.accept_time) == RSF_MODE_SCHED &&
+        !packet_kind.exists(packet_key(rsf_flow(p.src, p.dst, p.cls), p.pkt_no));
+  endfunction
+
+  // The cap of a scheduled VOQ is not modelled, because the specification gives neither the cycle
+  // in which a cell taken by a slot leaves the VOQ count nor the one in which it frees its buffer
+  // cell. A scheduled packet of which no cell was sent while a later packet of its VOQ was, or
+  // none by the end of the test, is taken as dropped at tlast. ING_SCHED_CAP must then read
+  // exactly the number taken.
+  function bit take_sched_cap_drop(rsf_packet p);
+    if (p.may_lose || p.must_lose || !sched_unsent(p)) return 0;
+    p.must_lose = 1;
+    p.loss_reason = "scheduled packet dropped at ingress";
+    exp_drop[p.src][RSF_DROP_ING_SCHED_CAP]++;
+    packets_in[p.src]--;
+    return 1;
+  endfunction
+
+  function bit sched_in_flight(rsf_packet p);
+    for (int n = 0; n < RSF_MAX_PKT_CELLS; n++) begin
+      longint key = sched_key(p.src, p.dst, p.cls, p.pkt_no, n);
+      if (sched_cells.exists(key) && sched_cells[key].verdict == SCHED_IN_FLIGHT) return 1;
+    end
+    return 0;
+  endfunction
+
+  // First cell of a scheduled packet at a plane input. Packets of its VOQ ahead of it that sent
+  // nothing were dropped at ingress.
+  function void sched_packet_started(int flow, int pkt_no);
+    foreach (pending[flow][i]) begin
+      if (pending[flow][i].pkt_no == pkt_no) break;
+      void'(take_sched_cap_drop(pending[flow][i]));
+    end
   endfunction
 
   function rsf_packet find_pending(int src, int dst, int cls, int pkt_no);
@@ -322,7 +391,8 @@ class rsf_ref_model;
       end
     end
     for (int r = 0; r < RSF_NUM_DROPS; r++) exp_drop[ep][r] = 0;
-    ctl_stale_margin[ep] = 0;
+    ctl_stale_above[ep] = 0;
+    ctl_stale_below[ep] = 0;
     sched_reset(ep);
     was_reset[ep] = 1;
     quiet[ep] = 1;
@@ -330,6 +400,7 @@ class rsf_ref_model;
     // Stale control, window and reassembly drops around a restart are counted but not predicted
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;
+      ctl_change_at[ep][peer] = -1;
       ctl_recent[ep][peer].delete();
       announced[ep][peer] = 0;
       free_mask[peer][RSF_DROP_ING_FLUSH] = 1;
@@ -377,6 +448,20 @@ class rsf_ref_model;
     // A close cell goes to the resequencer alone and never meets the control sequence check
     if (payload[RSF_CTL_CLOSE]) return 0;
     note_ctl_order(ep, peer, h.seq, restart, plane, now);
+
+    // Kind left at the last change, still held off
+    if (ctl_seq_valid[ep][peer] && ctl_change_at[ep][peer] >= 0 &&
+        restart != ctl_last_restart[ep][peer]) begin
+      longint tick = quiet_cycles / 16;
+      longint since = now - ctl_change_at[ep][peer];
+      if (since < 9 * tick + CTL_ORDER_WINDOW) begin
+        bit counted = restart || !quiet[ep];
+        bit stale_anyway = !restart && !ctl_ahead(h.seq, ctl_seq[ep][peer], 1);
+        if (counted && !stale_anyway && since > 8 * tick - CTL_ORDER_WINDOW) ctl_stale_below[ep]++;
+        if (counted) exp_drop[ep][RSF_DROP_CTL_STALE]++;
+        return 0;
+      end
+    end
     if (quiet[ep] && !restart) return 0;
 
     if (!restart && ctl_seq_valid[ep][peer]) begin
@@ -386,6 +471,9 @@ class rsf_ref_model;
         return 0;
       end
     end
+    if (ctl_seq_valid[ep][peer] && restart != ctl_last_restart[ep][peer])
+      ctl_change_at[ep][peer] = now;
+    ctl_last_restart[ep][peer] = restart;
     ctl_seq[ep][peer] = h.seq;
     ctl_seq_valid[ep][peer] = 1;
 
@@ -421,9 +509,9 @@ class rsf_ref_model;
     return !tracked_valid || (ahead != 0 && ahead < RSF_SEQ_HALF);
   endfunction
 
-  // Close pairs from different planes whose order decides a stale verdict widen the CTL_STALE
-  // margin by one each. Swapping such a pair only matters when both cells were ahead of the value
-  // tracked before the earlier one, or when either is a restart announcement.
+  // Close pairs from different planes whose order decides a stale verdict. Swapping such a pair
+  // only matters when both cells were ahead of the value tracked before the earlier one, or when
+  // either is a restart announcement.
   function void note_ctl_order(int ep, int peer, int seq, bit restart, int plane, longint now);
     rsf_ctl_seen_t seen;
 
@@ -434,10 +522,14 @@ class rsf_ref_model;
     foreach (ctl_recent[ep][peer][i]) begin
       rsf_ctl_seen_t earlier = ctl_recent[ep][peer][i];
       if (earlier.plane == plane || earlier.seq == seq) continue;
-      if (restart || earlier.restart ||
-          (ctl_ahead(earlier.seq, earlier.tracked, earlier.tracked_valid) &&
-           ctl_ahead(seq, earlier.tracked, earlier.tracked_valid)))
-        ctl_stale_margin[ep]++;
+      if (restart || earlier.restart) begin
+        ctl_stale_above[ep]++;
+        ctl_stale_below[ep]++;
+      end else if (ctl_ahead(earlier.seq, earlier.tracked, earlier.tracked_valid) &&
+                   ctl_ahead(seq, earlier.tracked, earlier.tracked_valid)) begin
+        if (ctl_ahead(seq, earlier.seq, 1)) ctl_stale_above[ep]++;
+        else ctl_stale_below[ep]++;
+      end
     end
 
     seen.finish = now;
@@ -654,10 +746,21 @@ class rsf_ref_model;
   endfunction
 
   function void add_step(longint at, longint offset, longint now);
+    longint forward = offset - step_offset[$];
     step_edge.push_back(at);
     step_offset.push_back(offset);
+    if (forward > 0) begin
+      late_from.push_back(at);
+      late_until.push_back(at + 2 * ((forward + RSF_SLOT_CYCLES - 1) / RSF_SLOT_CYCLES) +
+                           SCHED_STEP_LATE_EXTRA);
+    end
     for (int e = 0; e < TB_NUM_EP; e++)
     foreach (held[e][i]) if (held[e][i].due >= now) retime(held[e][i], at, offset);
+  endfunction
+
+  function bit due_behind_step(longint due);
+    foreach (late_from[i]) if (due >= late_from[i] && due < late_until[i]) return 1;
+    return 0;
   endfunction
 
   // A held cell next to a step may leave on the old or the new grid or be dropped as late,
@@ -675,6 +778,7 @@ class rsf_ref_model;
       else judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
     end else begin
       c.due = x;
+      if (due_behind_step(x)) loosen(c, RSF_DROP_SCHED_LATE);
       list_due(c);
     end
   endfunction
@@ -919,6 +1023,8 @@ class rsf_ref_model;
       judge(c, SCHED_DROP, RSF_DROP_SCHED_LATE);
       return;
     end
+    if (c.verdict == SCHED_RELEASE && due_behind_step(c.due))
+      judge(c, SCHED_EITHER, RSF_DROP_SCHED_LATE);
     plane_tail[c.dst][c.plane] = c;
     held[c.dst].push_back(c);
     if (c.verdict == SCHED_RELEASE &&

@@ -91,15 +91,20 @@ class rsf_scoreboard;
       end
       void'(model.pending[flow].pop_front());
       lost_count++;
-      if (!head.may_lose && !head.must_lose)
+      // A scheduled cell on a slow plane can still be on its way when a later packet of its stream
+      // leaves, after a forward step put its release before its arrival. Its arrival decides,
+      // since a release found then fails the order or presentation checks.
+      if (model.sched_in_flight(head)) head.may_lose = 1;
+      if (!model.take_sched_cap_drop(head) && !head.may_lose && !head.must_lose)
         error($sformatf(
-              "ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault (next delivered is %0d)",
+              "ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault (next delivered is %0d)%s",
               ep,
               head.pkt_no,
               src,
               dst,
               cls,
-              pkt_no
+              pkt_no,
+              sched_fate(head)
               ));
     end
     if (!found) begin
@@ -130,6 +135,16 @@ class rsf_scoreboard;
     delivered_count++;
     delivered_bytes[ep] += bytes.size();
     delivered_packets[ep]++;
+  endfunction
+
+  // What the model knows of the first cell of a scheduled packet
+  function string sched_fate(rsf_packet p);
+    longint key = model.sched_key(p.src, p.dst, p.cls, p.pkt_no, 0);
+    rsf_sched_cell c;
+    if (!model.sched_cells.exists(key)) return "";
+    c = model.sched_cells[key];
+    return $sformatf(", its first cell sent in cycle %0d on plane %0d, arrived %0d, due %0d, verdict %0d, reason %0d, shown %0d",
+                     c.sent, c.plane, c.arrived, c.due, c.verdict, c.reason, c.shown);
   endfunction
 
   // A scheduled packet closed early with an abort beat; what came before it must be whole cells
@@ -169,7 +184,8 @@ class rsf_scoreboard;
         break;
       end
       lost_count++;
-      if (!head_packet.may_lose && !head_packet.must_lose)
+      if (!model.take_sched_cap_drop(head_packet) && !head_packet.may_lose &&
+          !head_packet.must_lose)
         error($sformatf("ep%0d: packet %0d of flow %0d>%0d c%0d lost with no fault", ep,
                         head_packet.pkt_no, src, dst, cls));
     end
@@ -443,6 +459,7 @@ class rsf_scoreboard;
                       model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0));
     model.sched_seq_next[flow]  = (h.seq + 1) % TB_SEQ_MOD;
     model.sched_seq_valid[flow] = 1;
+    if (cell_no == 0) model.sched_packet_started(flow, pkt_no);
     check_packet_kind(h, pkt_no);
 
     if (now < 0) begin
@@ -687,7 +704,7 @@ class rsf_scoreboard;
     foreach (model.pending[f]) begin
       foreach (model.pending[f][i]) begin
         rsf_packet p = model.pending[f][i];
-        if (p.may_lose || p.must_lose) lost_count++;
+        if (model.take_sched_cap_drop(p) || p.may_lose || p.must_lose) lost_count++;
         else
           error($sformatf(
                 "packet %0d of flow %0d>%0d c%0d (%0d bytes, accepted at %0d) never delivered",
@@ -710,32 +727,36 @@ class rsf_scoreboard;
     group_mask[RSF_DROP_RSM_NO_SOP] = 1;
     group_mask[RSF_DROP_RSM_LENGTH] = 1;
     for (int r = 0; r < RSF_NUM_DROPS; r++) begin
-      // Close pairs of control cells may be judged in either order, but a swap
-      // moves the count by one at a time, so the allowance stays small.
-      int margin = r == RSF_DROP_CTL_STALE ?
-          ((model.ctl_stale_margin[ep] < 2 + model.exp_drop[ep][r] / 20) ?
-           model.ctl_stale_margin[ep] : 2 + model.exp_drop[ep][r] / 20) : 0;
+      // The swaps of close control cells that the specification allows give a bound of hundreds
+      // under load, so each side is cut to 2 + 5% of the count. That is tighter than the
+      // specification, and a correct design could exceed it in a busy test.
+      int cap = 2 + model.exp_drop[ep][r] / 20;
+      int above = r != RSF_DROP_CTL_STALE ? 0 :
+          model.ctl_stale_above[ep] < cap ? model.ctl_stale_above[ep] : cap;
+      int below = r != RSF_DROP_CTL_STALE ? 0 :
+          model.ctl_stale_below[ep] < cap ? model.ctl_stale_below[ep] : cap;
       int distance = counts[r] - model.exp_drop[ep][r];
-      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || margin != 0)
+      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || above != 0 || below != 0)
         $display(
             "ep%0d drop counter %0d: %0d (model %0d%s%s)",
             ep,
             r,
             counts[r],
             model.exp_drop[ep][r],
-            margin != 0 ? $sformatf(" +/- %0d", margin) : "",
+            above != 0 || below != 0 ? $sformatf(" -%0d/+%0d", below, above) : "",
             model.free_mask[ep][r] ? ", not predicted" : ""
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
       if (model.sched_on && is_sched_reason(r)) continue;
-      if (distance > margin || distance < -margin || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
+      if (distance > above || distance < -below || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
-              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d",
+              "ep%0d: drop counter %0d reads %0d, model expects %0d -%0d/+%0d",
               ep,
               r,
               counts[r],
               model.exp_drop[ep][r],
-              margin
+              below,
+              above
               ));
     end
     if (model.sched_on) check_sched_drops(ep, counts);
