@@ -863,7 +863,11 @@ When a plane or one of its links dies, the cells inside it are lost. So are
 the cells an endpoint starts on the plane before it marks the plane down, and
 the cells that peers send toward an endpoint on its dead link until its new
 receive mask reaches them. That can take ``KA_TIMEOUT`` plus one ``REFRESH``
-period and the plane latency. Every such cell has used its sequence number,
+period and the plane latency. When the link comes back in the meantime, such
+a cell can arrive while the plane is still down at the endpoint. A window
+does not wait for a plane that is down at its receiver, so the cell may find
+its number skipped and be dropped as ``ROB_WINDOW``, and its packet is then
+lost like the others. Every such cell has used its sequence number,
 and its window skips it as a gap (`Resequencing and egress`_). A packet that lost a
 cell is dropped whole and counted once (``RSM_GAP``, ``RSM_NO_SOP`` or
 ``RSM_LENGTH``), while a lost single-cell packet leaves no count. No other

@@ -510,8 +510,13 @@ Planes
        saturate at 2.
      - ``top_plane_link_credit_restart``
    * - One endpoint hears nothing on one plane until it takes the plane down,
-       with ``KA_TIMEOUT`` swept over a slot. No cell is loaded without its
-       credit, and every packet is delivered or counted.
+       with ``KA_TIMEOUT`` swept over a slot, and the link comes back 200
+       cycles after the plane went down. No cell is loaded without its
+       credit, and every packet is delivered or counted. A credit cell that
+       a peer sends on the plane after the link is back and before the plane
+       is up again at the endpoint may arrive after its window skipped it.
+       Its packet may then be lost, and the cell adds at most one
+       ``ROB_WINDOW`` drop.
      - ``spr_credit_restart_sweep``
    * - Two endpoints send scheduled traffic one way only on plane 2. The
        plane never goes down.

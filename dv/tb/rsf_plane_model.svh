@@ -81,6 +81,12 @@ class rsf_plane_model;
   bit out_mute[TB_NUM_EP];
   longint muted_cells;
 
+  // Set by a test while an endpoint still holds this plane down after its link came back. Peers
+  // that have not heard its new receive mask keep sending on the plane, and such a credit cell can
+  // reach the endpoint after its window has skipped it.
+  bit held_down[TB_NUM_EP];
+  longint unsure_cells;
+
   // Endpoint to plane
   int in_beat[TB_NUM_EP];
   bit [63:0] in_hdr[TB_NUM_EP];
@@ -323,6 +329,10 @@ class rsf_plane_model;
       sb.trace("dropped", index, item, now);
       sb.link_lost(index, item, "output link down");
       return;
+    end
+    if (held_down[dst] && item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CREDIT) begin
+      unsure_cells++;
+      sb.link_unsure(index, item);
     end
     item.ready = in_start[ep] + lat_min + skew +
         (lat_max > lat_min ? $urandom_range(lat_max - lat_min) : 0);

@@ -100,6 +100,9 @@ class rsf_ref_model;
   int exp_drop[RSF_NUM_EP][RSF_NUM_DROPS];
   bit [RSF_NUM_DROPS-1:0] free_mask[RSF_NUM_EP];
   int gap_group[RSF_NUM_EP];
+  // Late window drops and whole-packet drops that cells of unsure packets may add
+  int window_maybe[RSF_NUM_EP];
+  int gap_maybe[RSF_NUM_EP];
 
   // Control state as seen on the links
   int ctl_seq[RSF_NUM_EP][RSF_NUM_EP];
@@ -311,6 +314,18 @@ class rsf_ref_model;
     if (p.num_cells() > 1) gap_group[dst]++;
   endfunction
 
+  // A credit data cell that may reach its window after the window skipped it. It then adds one
+  // window drop, and its packet is dropped whole.
+  function void cell_unsure(int src, int dst, int cls, int pkt_no, string why);
+    rsf_packet p = find_pending(src, dst, cls, pkt_no);
+    if (p == null) return;
+    window_maybe[dst]++;
+    if (p.may_lose || p.must_lose) return;
+    p.may_lose = 1;
+    p.loss_reason = why;
+    if (p.num_cells() > 1) gap_maybe[dst]++;
+  endfunction
+
   // Reset of one endpoint: its flows may lose packets and its counters restart
   function void endpoint_reset(int ep);
     foreach (pending[f]) begin
@@ -327,6 +342,8 @@ class rsf_ref_model;
     was_reset[ep] = 1;
     quiet[ep] = 1;
     gap_group[ep] = 0;
+    window_maybe[ep] = 0;
+    gap_maybe[ep] = 0;
     // Stale control, window and reassembly drops around a restart are counted but not predicted
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;

@@ -489,6 +489,14 @@ class rsf_scoreboard;
       model.cell_lost(h.src, h.dst, h.cls, item.pkt_no, $sformatf("%s on plane %0d", why, plane));
   endfunction
 
+  // Credit cell queued toward a plane its destination holds down
+  function void link_unsure(int plane, rsf_cell item);
+    rsf_hdr_t h = rsf_decode_hdr(item.hdr);
+    if (item.pkt_no >= 0)
+      model.cell_unsure(h.src, h.dst, h.cls, item.pkt_no, $sformatf(
+                        "sent on plane %0d while ep%0d held it down", plane, h.dst));
+  endfunction
+
   // Host egress port of ep in one cycle, sampled at the clock edge now
   function void sched_egress(int ep, longint now, bit tvalid, bit tready, bit [RSF_AXIS_W-1:0] tdata,
                              bit [RSF_AXIS_KEEP_W-1:0] tkeep, bit tlast, int tid, int tdest,
@@ -715,36 +723,42 @@ class rsf_scoreboard;
       int margin = r == RSF_DROP_CTL_STALE ?
           ((model.ctl_stale_margin[ep] < 2 + model.exp_drop[ep][r] / 20) ?
            model.ctl_stale_margin[ep] : 2 + model.exp_drop[ep][r] / 20) : 0;
+      int late = r == RSF_DROP_ROB_WINDOW ? model.window_maybe[ep] : 0;
       int distance = counts[r] - model.exp_drop[ep][r];
-      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || margin != 0)
+      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || margin != 0 || late != 0)
         $display(
-            "ep%0d drop counter %0d: %0d (model %0d%s%s)",
+            "ep%0d drop counter %0d: %0d (model %0d%s%s%s)",
             ep,
             r,
             counts[r],
             model.exp_drop[ep][r],
             margin != 0 ? $sformatf(" +/- %0d", margin) : "",
+            late != 0 ? $sformatf(" + up to %0d", late) : "",
             model.free_mask[ep][r] ? ", not predicted" : ""
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
       if (model.sched_on && is_sched_reason(r)) continue;
-      if (distance > margin || distance < -margin || (counts[r] == 0 && model.exp_drop[ep][r] != 0))
+      if (distance > margin + late || distance < -margin ||
+          (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
-              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d",
+              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d + up to %0d",
               ep,
               r,
               counts[r],
               model.exp_drop[ep][r],
-              margin
+              margin,
+              late
               ));
     end
     if (model.sched_on) check_sched_drops(ep, counts);
-    if ((model.free_mask[ep] & group_mask) == 0 && group != model.gap_group[ep])
+    if ((model.free_mask[ep] & group_mask) == 0 &&
+        (group < model.gap_group[ep] || group > model.gap_group[ep] + model.gap_maybe[ep]))
       error($sformatf(
-            "ep%0d: reassembly gap, no-SOP and length drops total %0d, model expects %0d",
+            "ep%0d: reassembly gap, no-SOP and length drops total %0d, model expects %0d + up to %0d",
             ep,
             group,
-            model.gap_group[ep]
+            model.gap_group[ep],
+            model.gap_maybe[ep]
             ));
   endfunction
 

@@ -7,6 +7,26 @@ module tb_spr_credit_restart_sweep;
   localparam int VICTIM = 0;
   localparam int PLANE = 2;
 
+  // With +trace_masks, the victim's plane state and the peers' view of the plane in the victim's
+  // receive mask are printed as they change
+  initial
+    if (tb_top.h.selected("spr_credit_restart_sweep") && $test$plusargs("trace_masks")) begin
+      bit [3:0] state;
+      bit [3:0] state_now;
+      state = '1;
+      forever begin
+        @(posedge tb_top.h.clk);
+        state_now[0] = tb_top.h.g_ep[VICTIM].u_dut.spr_plane_up[PLANE];
+        state_now[1] = tb_top.h.g_ep[1].u_dut.u_spr.peer_rx_mask[RSF_NUM_PLANES*VICTIM+PLANE];
+        state_now[2] = tb_top.h.g_ep[2].u_dut.u_spr.peer_rx_mask[RSF_NUM_PLANES*VICTIM+PLANE];
+        state_now[3] = tb_top.h.g_ep[3].u_dut.u_spr.peer_rx_mask[RSF_NUM_PLANES*VICTIM+PLANE];
+        if (state_now != state)
+          $display("masks %0d: plane %0d up at ep%0d %0d, in its mask at ep3 to ep1 %b",
+                   tb_top.h.cycle, PLANE, VICTIM, state_now[0], state_now[3:1]);
+        state = state_now;
+      end
+    end
+
   initial
     if (tb_top.h.selected("spr_credit_restart_sweep")) begin
       longint kill_time;
@@ -45,9 +65,17 @@ module tb_spr_credit_restart_sweep;
         $display("KA_TIMEOUT %0d: plane %0d down on ep%0d %0d cycles after the kill",
                  ka_timeout + offset, PLANE, VICTIM, tb_top.h.cycle - kill_time);
         tb_top.h.wait_cycles(200);
+
+        // The link comes back long before the new receive mask has reached every peer, so
+        // credit cells still go out on the plane while the victim holds it down, and its
+        // windows may skip them before they arrive
         tb_top.h.plane[PLANE].revive_link(VICTIM);
+        tb_top.h.plane[PLANE].held_down[VICTIM] = 1;
         tb_top.h.wait_planes(VICTIM, 4'hF, 20_000);
+        tb_top.h.plane[PLANE].held_down[VICTIM] = 0;
       end
+      $display("%0d credit cells sent toward ep%0d on plane %0d while it was held down",
+               tb_top.h.plane[PLANE].unsure_cells, VICTIM, PLANE);
 
       tb_top.h.load_on = 0;
       tb_top.h.wait_quiescent(300_000, 2 * tb_top.h.cfg.refresh + 512);
