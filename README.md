@@ -190,11 +190,15 @@ there without failing it.
   slot instead of being dropped at its load. `top_link_credit_sweep` then
   loses no packet without a fault, but its pin model still sees one cell
   start without a link credit, and its drop total is one below the model.
-  `spr_credit_restart_sweep` still loses packets of two flows at the endpoint
-  whose plane goes down, as cells that reach their window after it has
-  skipped them (`ROB_WINDOW`). Neither is traced. Scheduled, control and
-  keepalive cells chosen for a slot whose plane restarts before the load are
-  still not sent, and such a control cell is reported to rsf_crd as sent. The
+  This is not traced. The packets that `spr_credit_restart_sweep` lost had
+  no kept cell. Peers sent some of their cells on the plane after its link
+  came back and before the endpoint's new receive mask reached them, and
+  those cells arrived while the plane was still down there, after their
+  window had skipped them. The
+  specification allows that loss, and the test now expects it. Scheduled,
+  control and keepalive cells chosen for a slot whose plane restarts before
+  the load are still not sent, and such a control cell is reported to rsf_crd
+  as sent. The
   mode change hold counts from the first choice of a kept cell, not from its
   resend. The kept payload adds 512 flip-flops without parity, listed as data
   path in `doc/register_audit.rst`.
