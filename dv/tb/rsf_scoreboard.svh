@@ -724,6 +724,7 @@ class rsf_scoreboard;
           ((model.ctl_stale_margin[ep] < 2 + model.exp_drop[ep][r] / 20) ?
            model.ctl_stale_margin[ep] : 2 + model.exp_drop[ep][r] / 20) : 0;
       int late = r == RSF_DROP_ROB_WINDOW ? model.window_maybe[ep] : 0;
+      string late_text = late != 0 ? $sformatf(" + up to %0d", late) : "";
       int distance = counts[r] - model.exp_drop[ep][r];
       if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || margin != 0 || late != 0)
         $display(
@@ -733,7 +734,7 @@ class rsf_scoreboard;
             counts[r],
             model.exp_drop[ep][r],
             margin != 0 ? $sformatf(" +/- %0d", margin) : "",
-            late != 0 ? $sformatf(" + up to %0d", late) : "",
+            late_text,
             model.free_mask[ep][r] ? ", not predicted" : ""
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
@@ -741,24 +742,24 @@ class rsf_scoreboard;
       if (distance > margin + late || distance < -margin ||
           (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
-              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d + up to %0d",
+              "ep%0d: drop counter %0d reads %0d, model expects %0d +/- %0d%s",
               ep,
               r,
               counts[r],
               model.exp_drop[ep][r],
               margin,
-              late
+              late_text
               ));
     end
     if (model.sched_on) check_sched_drops(ep, counts);
     if ((model.free_mask[ep] & group_mask) == 0 &&
         (group < model.gap_group[ep] || group > model.gap_group[ep] + model.gap_maybe[ep]))
       error($sformatf(
-            "ep%0d: reassembly gap, no-SOP and length drops total %0d, model expects %0d + up to %0d",
+            "ep%0d: reassembly gap, no-SOP and length drops total %0d, model expects %0d%s",
             ep,
             group,
             model.gap_group[ep],
-            model.gap_maybe[ep]
+            model.gap_maybe[ep] != 0 ? $sformatf(" + up to %0d", model.gap_maybe[ep]) : ""
             ));
   endfunction
 
