@@ -532,7 +532,9 @@ Planes
        count on the pins (saturating at 2, cleared at the down) sees no cell
        start without a credit. Because the down cycle is only known to
        within 2 cycles from the pins, a start counts as wrong only when the
-       count is zero at both ends of that range.
+       count is zero at both ends of that range. Beats are counted from
+       reset, because cells can follow each other back to back for thousands
+       of cycles and only a count from an idle link finds beat 0.
      - ``top_link_credit_sweep``
 
 Recovery and restarts

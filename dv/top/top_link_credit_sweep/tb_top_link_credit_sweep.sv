@@ -18,7 +18,9 @@ module tb_top_link_credit_sweep;
 
   // The plane is taken down when the receive side has been silent for KA_TIMEOUT cycles. The pin
   // model cannot see that cycle exactly, so one copy clears early and one late, and a start is
-  // wrong only when both copies hold no credit.
+  // wrong only when both copies hold no credit. Beats are counted from reset, because cells can
+  // run back to back for thousands of cycles and a count begun in mid-cell finds starts that are
+  // not there.
   bit watching;
   int ka_timeout = RSF_DEF_KA_TIMEOUT;
   longint last_rx = 0;
@@ -30,9 +32,14 @@ module tb_top_link_credit_sweep;
   longint downs_seen;
 
   always @(posedge tb_top.h.clk) begin
+    automatic bit valid = tb_top.h.pl_tx_valid[VICTIM][PLANE] === 1'b1;
+    automatic bit start = valid && beat == 0;
+
+    if (valid) beat = (beat + 1) % RSF_CELL_BEATS;
+    else beat = 0;
+
     if (watching) begin
       automatic bit credit = tb_top.h.pl_tx_credit[VICTIM][PLANE] === 1'b1;
-      automatic bit valid = tb_top.h.pl_tx_valid[VICTIM][PLANE] === 1'b1;
       automatic longint silent;
       if (tb_top.h.pl_rx_valid[VICTIM][PLANE] === 1'b1) last_rx = tb_top.h.cycle;
       silent = tb_top.h.cycle - last_rx;
@@ -45,7 +52,7 @@ module tb_top_link_credit_sweep;
         downs_seen++;
       end
 
-      if (valid && beat == 0) begin
+      if (start) begin
         starts++;
         if (early_count == 0 && late_count == 0) begin
           bad_starts++;
@@ -57,8 +64,6 @@ module tb_top_link_credit_sweep;
         if (early_count > 0) early_count--;
         if (late_count > 0) late_count--;
       end
-      if (valid) beat = (beat + 1) % RSF_CELL_BEATS;
-      else beat = 0;
     end
   end
 
