@@ -866,8 +866,17 @@ receive mask reaches them. That can take ``KA_TIMEOUT`` plus one ``REFRESH``
 period and the plane latency. Every such cell has used its sequence number,
 and its window skips it as a gap (`Resequencing and egress`_). A packet that lost a
 cell is dropped whole and counted once (``RSM_GAP``, ``RSM_NO_SOP`` or
-``RSM_LENGTH``), while a lost single-cell packet leaves no count. No other
-packet is lost and no packet that lost a cell is delivered.
+``RSM_LENGTH``), while a packet that lost every cell, such as a lost
+single-cell packet, leaves no count. No other packet is lost and no packet
+that lost a cell is delivered.
+
+Only the SOP cell carries the packet length, so a packet that lost its SOP is
+discarded up to the next EOP that arrives. When one gap takes that packet's
+EOP together with the SOP of the next packet of the flow, the receiver cannot
+tell where the first packet ends. The second packet is then discarded with the
+first and adds no count of its own. For example, when packet 46 of a flow
+loses its SOP cell and a later gap of two cells takes its EOP and the SOP of
+packet 47, the two packets add one to ``RSM_NO_SOP`` between them.
 
 Ingress
 =======

@@ -22,6 +22,9 @@ class rsf_packet;
   bit may_lose;
   bit must_lose;
   string loss_reason;
+  int cells_lost;
+  bit sop_lost;
+  bit eop_lost;
 
   function new(int source, int destination, int class_id, int number, int length);
     src = source;

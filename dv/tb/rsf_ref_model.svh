@@ -99,7 +99,7 @@ class rsf_ref_model;
   // Predicted drop counters; free reasons are only printed
   int exp_drop[RSF_NUM_EP][RSF_NUM_DROPS];
   bit [RSF_NUM_DROPS-1:0] free_mask[RSF_NUM_EP];
-  int gap_group[RSF_NUM_EP];
+  rsf_packet gap_packets[TB_NUM_FLOWS][int];
 
   // Control state as seen on the links
   int ctl_seq[RSF_NUM_EP][RSF_NUM_EP];
@@ -303,12 +303,48 @@ class rsf_ref_model;
   endfunction
 
   // A credit data cell of a packet was lost in the fabric
-  function void cell_lost(int src, int dst, int cls, int pkt_no, string why);
-    rsf_packet p = find_pending(src, dst, cls, pkt_no);
-    if (p == null || p.must_lose) return;
-    p.must_lose   = 1;
-    p.loss_reason = why;
-    if (p.num_cells() > 1) gap_group[dst]++;
+  function void cell_lost(int src, int dst, int cls, int pkt_no, string why, bit sop = 0,
+                          bit eop = 0);
+    int flow = rsf_flow(src, dst, cls);
+    rsf_packet p = gap_packets[flow].exists(pkt_no) ? gap_packets[flow][pkt_no] :
+        find_pending(src, dst, cls, pkt_no);
+    if (p == null || (p.must_lose && p.cells_lost == 0)) return;
+    if (!p.must_lose) begin
+      p.must_lose   = 1;
+      p.loss_reason = why;
+      gap_packets[flow][pkt_no] = p;
+    end
+    p.cells_lost++;
+    if (sop) p.sop_lost = 1;
+    if (eop) p.eop_lost = 1;
+  endfunction
+
+  // Reassembly drops owed for the packets toward dst that lost cells. A packet that lost every cell
+  // never shows, and one whose SOP went in the same gap as the end of a packet discarded without
+  // its SOP is taken for the rest of that packet.
+  function int gap_group(int dst);
+    int total = 0;
+    for (int src = 0; src < RSF_NUM_EP; src++) begin
+      for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+        int flow = rsf_flow(src, dst, c);
+        foreach (gap_packets[flow][n]) begin
+          rsf_packet p = gap_packets[flow][n];
+          if (p.cells_lost >= p.num_cells()) continue;
+          if (p.sop_lost && open_end_before(flow, n)) continue;
+          total++;
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // Whether the last earlier packet of the flow that reached the destination lost its SOP and EOP
+  function bit open_end_before(int flow, int pkt_no);
+    for (int n = pkt_no - 1; gap_packets[flow].exists(n); n--) begin
+      rsf_packet q = gap_packets[flow][n];
+      if (q.cells_lost < q.num_cells()) return q.sop_lost && q.eop_lost;
+    end
+    return 0;
   endfunction
 
   // Reset of one endpoint: its flows may lose packets and its counters restart
@@ -326,7 +362,8 @@ class rsf_ref_model;
     sched_reset(ep);
     was_reset[ep] = 1;
     quiet[ep] = 1;
-    gap_group[ep] = 0;
+    for (int src = 0; src < RSF_NUM_EP; src++)
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) gap_packets[rsf_flow(src, ep, c)].delete();
     // Stale control, window and reassembly drops around a restart are counted but not predicted
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;

@@ -486,7 +486,8 @@ class rsf_scoreboard;
   function void link_lost(int plane, rsf_cell item, string why);
     rsf_hdr_t h = rsf_decode_hdr(item.hdr);
     if (h.kind == RSF_KIND_CREDIT && item.pkt_no >= 0)
-      model.cell_lost(h.src, h.dst, h.cls, item.pkt_no, $sformatf("%s on plane %0d", why, plane));
+      model.cell_lost(h.src, h.dst, h.cls, item.pkt_no, $sformatf("%s on plane %0d", why, plane),
+                      item.hdr[RSF_HDR_SOP], item.hdr[RSF_HDR_EOP]);
   endfunction
 
   // Host egress port of ep in one cycle, sampled at the clock edge now
@@ -739,12 +740,12 @@ class rsf_scoreboard;
               ));
     end
     if (model.sched_on) check_sched_drops(ep, counts);
-    if ((model.free_mask[ep] & group_mask) == 0 && group != model.gap_group[ep])
+    if ((model.free_mask[ep] & group_mask) == 0 && group != model.gap_group(ep))
       error($sformatf(
             "ep%0d: reassembly gap, no-SOP and length drops total %0d, model expects %0d",
             ep,
             group,
-            model.gap_group[ep]
+            model.gap_group(ep)
             ));
   endfunction
 

@@ -187,17 +187,22 @@ there without failing it.
   within about S / 9 + 12 cycles of the new time, but the reference model
   allows only 4 cycles, so it reports the packet as lost.
 - A credit cell chosen before a link restart is kept and sent in a later
-  slot instead of being dropped at its load. `top_link_credit_sweep` then
-  loses no packet without a fault, but its pin model still sees one cell
-  start without a link credit, and its drop total is one below the model.
-  `spr_credit_restart_sweep` still loses packets of two flows at the endpoint
-  whose plane goes down, as cells that reach their window after it has
-  skipped them (`ROB_WINDOW`). Neither is traced. Scheduled, control and
+  slot instead of being dropped at its load. `spr_credit_restart_sweep`
+  still loses packets of two flows at the endpoint whose plane goes down, as
+  cells that reach their window after it has skipped them (`ROB_WINDOW`),
+  which is not traced. Scheduled, control and
   keepalive cells chosen for a slot whose plane restarts before the load are
   still not sent, and such a control cell is reported to rsf_crd as sent. The
   mode change hold counts from the first choice of a kept cell, not from its
   resend. The kept payload adds 512 flip-flops without parity, listed as data
   path in `doc/register_audit.rst`.
+- The reassembly drop counters can read fewer drops than packets lost. A
+  packet that lost its SOP is discarded up to the next EOP that arrives, so
+  when one gap also takes its EOP and the next packet's SOP, the next packet
+  goes with it under one `RSM_NO_SOP`. The cells carry no packet boundary
+  that would tell the two apart. `top_link_credit_sweep` met this once at
+  seed 175 (packets 46 and 47 of flow 3>2 c2), and the reference model now
+  expects it.
 - The port holds a credit cell that has no room before its first beat, so a
   scheduled packet no longer waits behind it (`ing_sched_behind_full`).
   `top_sched_behind_full` passes, but its credit packet is now held at the
