@@ -197,20 +197,24 @@ there without failing it.
   S / 9 + 12 cycles, so the model takes its own bound from one cell per
   plane and slot, which can be up to two cycles wider.
 - A credit cell chosen before a link restart is kept and sent in a later
-  slot instead of being dropped at its load. `top_link_credit_sweep` then
-  loses no packet without a fault, but its pin model still sees one cell
-  start without a link credit, and its drop total is one below the model.
-  This is not traced. The packets that `spr_credit_restart_sweep` lost had
-  no kept cell. Peers sent some of their cells on the plane after its link
-  came back and before the endpoint's new receive mask reached them, and
-  those cells arrived while the plane was still down there, after their
-  window had skipped them. The specification allows that loss, and the test
-  now expects it. The kept payload adds 512 flip-flops without parity,
-  listed as data path in `doc/register_audit.rst`.
+  slot instead of being dropped at its load. The packets that
+  `spr_credit_restart_sweep` lost had no kept cell. Peers sent some of their
+  cells on the plane after its link came back and before the endpoint's new
+  receive mask reached them, and those cells arrived while the plane was
+  still down there, after their window had skipped them. The specification
+  allows that loss, and the test now expects it. The kept payload adds 512
+  flip-flops without parity, listed as data path in `doc/register_audit.rst`.
 - A scheduled cell chosen for a slot whose plane restarts before the load
   is dropped and counted as `TX_SCHED_MISS`, so its packet is lost. Control
   cells and keepalives in that case go in a later slot (`spr_restart_ctrl`,
   `spr_restart_sched`, `spr_restart_keepalive`).
+- The reassembly drop counters can read fewer drops than packets lost. A
+  packet that lost its SOP is discarded up to the next EOP that arrives, so
+  when one gap also takes its EOP and the next packet's SOP, the next packet
+  goes with it under one `RSM_NO_SOP`. The cells carry no packet boundary
+  that would tell the two apart. `top_link_credit_sweep` met this once at
+  seed 175 (packets 46 and 47 of flow 3>2 c2), and the reference model now
+  expects it.
 - The port holds a credit cell that has no room before its first beat, so a
   scheduled packet no longer waits behind it (`ing_sched_behind_full`).
   `top_sched_behind_full` fills the cell buffer to 2,046 cells and offers a
