@@ -16,6 +16,7 @@ module rsf_ing_sva (
     input logic [  5:0] ing_voq_upd_head_len,
     input logic         ing_voq_upd_head_sched,
     input logic         ing_voq_upd_head_new,
+    input logic [  5:0] ing_voq_upd_next_len,
     input logic [ 63:0] ing_voq_nonempty,
     input logic [ 63:0] ing_voq_sched,
     input logic         ing_cell_valid,
@@ -317,6 +318,17 @@ module rsf_ing_sva (
       a_upd_sched_flag :
       assert (ing_voq_sched[ing_voq_upd_voq] == ing_voq_upd_head_sched)
       else $error("rsf_ing VOQ %0d scheduled flag disagrees", ing_voq_upd_voq);
+      a_upd_next_len :
+      assert (ing_voq_upd_next_len == '0 || (lengths[ing_voq_upd_voq].size() > 1 &&
+              !flushing[ing_voq_upd_voq] &&
+              int'(ing_voq_upd_next_len) == lengths[ing_voq_upd_voq][1]))
+      else
+        $error(
+            "rsf_ing VOQ %0d update length behind the head %0d, reference %0d",
+            ing_voq_upd_voq,
+            ing_voq_upd_next_len,
+            lengths[ing_voq_upd_voq].size() > 1 ? lengths[ing_voq_upd_voq][1] : 0
+        );
     end
   end
 
@@ -387,6 +399,7 @@ bind rsf_ing rsf_ing_sva u_ing_sva (
     .ing_voq_upd_head_len  (ing_voq_upd_head_len),
     .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
     .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+    .ing_voq_upd_next_len  (ing_voq_upd_next_len),
     .ing_voq_nonempty      (ing_voq_nonempty),
     .ing_voq_sched         (ing_voq_sched),
     .ing_cell_valid        (ing_cell_valid),

@@ -24,6 +24,7 @@ module rsf_crd (
     ing_voq_upd_head_len,
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
+    ing_voq_upd_next_len,
     ing_voq_nonempty,
     ing_voq_sched,
     spr_go_valid,
@@ -106,6 +107,7 @@ module rsf_crd (
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
+  input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
   input wire spr_go_valid;
@@ -320,6 +322,7 @@ module rsf_crd (
       .ing_voq_upd_head_len  (ing_voq_upd_head_len),
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+      .ing_voq_upd_next_len  (ing_voq_upd_next_len),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),

@@ -20,6 +20,7 @@ module rsf_crd_src (
     ing_voq_upd_head_len,
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
+    ing_voq_upd_next_len,
     ing_voq_nonempty,
     spr_go_valid,
     spr_go_voq,
@@ -61,7 +62,9 @@ module rsf_crd_src (
   localparam integer HeadLenLo = 40;
   localparam integer HeadSchedBit = 46;
   localparam integer BusyBit = 47;
-  localparam integer WordW = 48;
+  localparam integer NextLenLo = 48;
+  localparam integer AheadBit = 54;
+  localparam integer WordW = 55;
 
   // Grant lane: {valid, resync, epoch, limit}
   localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
@@ -69,8 +72,8 @@ module rsf_crd_src (
   // Request lane: {credit, sync, epoch, backlog, next, end}
   localparam integer ReqW = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
 
-  // VOQ update: {head_new, head_sched, head_len, cells}
-  localparam integer IngW = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  // VOQ update: {head_new, next_len, head_sched, head_len, cells}
+  localparam integer IngW = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
   localparam integer ArgW = IngW;
 
   localparam [2:0] OpInit = 3'd0;
@@ -97,6 +100,7 @@ module rsf_crd_src (
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
+  input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   input wire spr_go_valid;
   input wire [RSF_VOQ_W-1:0] spr_go_voq;
@@ -149,6 +153,11 @@ module rsf_crd_src (
   wire [          RSF_SIZE_W-1:0] cur_head_len;
   wire                            cur_head_sched;
   wire                            cur_busy;
+  wire [          RSF_SIZE_W-1:0] cur_next_len;
+  wire                            cur_ahead;
+  wire [          RSF_SIZE_W-1:0] charge_len;
+  wire                            chargeable;
+  wire [          RSF_SIZE_W-1:0] upd_next_len;
   wire                            pkt_done;
   wire [          RSF_MODE_W-1:0] s2_mode;
   wire                            s2_credit;
@@ -187,6 +196,8 @@ module rsf_crd_src (
   wire [   RSF_SIZE_W-1:0] s3_head_len;
   wire                     s3_head_sched;
   wire                     s3_busy;
+  wire [   RSF_SIZE_W-1:0] s3_next_len;
+  wire                     s3_ahead;
 
   wire [              3:0] reg_err;
   wire                     parity_go_err;
@@ -236,6 +247,7 @@ module rsf_crd_src (
       .ing_voq_upd_head_len  (ing_voq_upd_head_len),
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+      .ing_voq_upd_next_len  (ing_voq_upd_next_len),
       .ing_overflow          (ing_overflow),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
@@ -298,6 +310,8 @@ module rsf_crd_src (
   assign cur_head_len = s2_cur[HeadLenLo+:RSF_SIZE_W];
   assign cur_head_sched = s2_cur[HeadSchedBit];
   assign cur_busy = s2_cur[BusyBit];
+  assign cur_next_len = s2_cur[NextLenLo+:RSF_SIZE_W];
+  assign cur_ahead = s2_cur[AheadBit];
   assign s2_mode = csr_class_mode[s2_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W];
   assign s2_credit = (s2_mode == RSF_MODE_GC) || (s2_mode == RSF_MODE_BE);
   assign fresh = fresh_q[s2_idx];
@@ -308,7 +322,13 @@ module rsf_crd_src (
   assign s2_serve = s2_credit || cur_busy ||
                     ((cur_head_len != {RSF_SIZE_W{1'b0}}) && !cur_head_sched);
 
-  // credit left against the head packet
+  // A busy flow is charged for the packet behind its head, once, as soon as
+  // ing has told us its length.
+  assign charge_len = cur_busy ? cur_next_len : cur_head_len;
+  assign chargeable = cur_busy ? (!cur_ahead && (cur_next_len != {RSF_SIZE_W{1'b0}})) :
+                      (fresh && (cur_head_len != {RSF_SIZE_W{1'b0}}) && !cur_head_sched);
+
+  // credit left against the packet to charge
   rsf_seqcmp_chk u_credit_cmp (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -325,7 +345,7 @@ module rsf_crd_src (
   );
 
   assign covers = !credit_behind &&
-                  (credit_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, cur_head_len});
+                  (credit_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, charge_len});
 
   // grant lane against the limit held
   assign gnt = s2_arg[GntW-1:0];
@@ -354,6 +374,7 @@ module rsf_crd_src (
   // an empty queue.
   assign pkt_done = cur_busy &&
                     (s2_arg[IngW-1] || (s2_arg[RSF_VOQ_CNT_W+:RSF_SIZE_W] == {RSF_SIZE_W{1'b0}}));
+  assign upd_next_len = s2_arg[RSF_VOQ_CNT_W+RSF_SIZE_W+1+:RSF_SIZE_W];
 
   // new flow word
   always @* begin
@@ -367,11 +388,11 @@ module rsf_crd_src (
         fresh_n = 1'b0;
       end
       OpGo: begin
-        go_ok = run && cur_synced && fresh && (cur_head_len != {RSF_SIZE_W{1'b0}}) &&
-                !cur_head_sched && covers && !voq_removed[s2_idx];
+        go_ok = run && cur_synced && chargeable && covers && !voq_removed[s2_idx];
         if (go_ok) begin
-          s2_new[NextLo+:RSF_SEQ_W] = cur_next + {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, cur_head_len};
+          s2_new[NextLo+:RSF_SEQ_W] = cur_next + {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, charge_len};
           s2_new[BusyBit] = 1'b1;
+          s2_new[AheadBit] = cur_busy;
           fresh_n = 1'b0;
         end
         s2_write = s2_valid && go_ok;
@@ -380,16 +401,25 @@ module rsf_crd_src (
         s2_new[BacklogLo+:RSF_VOQ_CNT_W] = s2_arg[0+:RSF_VOQ_CNT_W];
         s2_new[HeadLenLo+:RSF_SIZE_W] = s2_arg[RSF_VOQ_CNT_W+:RSF_SIZE_W];
         s2_new[HeadSchedBit] = s2_arg[RSF_VOQ_CNT_W+RSF_SIZE_W];
+        if (s2_arg[IngW-1] || (upd_next_len != {RSF_SIZE_W{1'b0}})) begin
+          s2_new[NextLenLo+:RSF_SIZE_W] = upd_next_len;
+        end
         if (s2_arg[IngW-1]) begin
           fresh_n = 1'b1;
         end
         s2_trigger = (cur_backlog == {RSF_VOQ_CNT_W{1'b0}}) &&
                      (s2_arg[0+:RSF_VOQ_CNT_W] != {RSF_VOQ_CNT_W{1'b0}});
 
-        // A flow that lost its sync during the packet moves to its next
-        // epoch only now, so its sync request reports the final next_seq.
-        if (pkt_done) begin
-          s2_new[BusyBit] = 1'b0;
+        // The new head was charged ahead and is now the packet in progress.
+        // A flow that lost its sync moves to its next epoch only after the
+        // last packet it has charged, so its sync request reports the final
+        // next_seq.
+        if (pkt_done && cur_ahead && s2_arg[IngW-1]) begin
+          s2_new[AheadBit] = 1'b0;
+          fresh_n = 1'b0;
+        end else if (pkt_done) begin
+          s2_new[BusyBit]  = 1'b0;
+          s2_new[AheadBit] = 1'b0;
           if (!cur_synced) begin
             s2_new[EpochLo+:RSF_EPOCH_W] = cur_epoch + 1'b1;
             s2_trigger = 1'b1;
@@ -436,6 +466,7 @@ module rsf_crd_src (
           s2_new[EpochLo+:RSF_EPOCH_W] = cur_epoch + 1'b1;
           s2_new[LimitLo+:RSF_SEQ_W] = cur_next;
           s2_new[BusyBit] = 1'b0;
+          s2_new[AheadBit] = 1'b0;
         end
       end
       default: begin
@@ -462,7 +493,7 @@ module rsf_crd_src (
   );
 
   // go answer: {done, ok, seq, len}
-  assign go_d = {s2_valid && (s2_op == OpGo), go_ok, cur_next, cur_head_len};
+  assign go_d = {s2_valid && (s2_op == OpGo), go_ok, cur_next, charge_len};
 
   rsf_preg #(
       .WIDTH(2 + RSF_SEQ_W + RSF_SIZE_W)
@@ -495,6 +526,8 @@ module rsf_crd_src (
   assign s3_head_len = s3_word[HeadLenLo+:RSF_SIZE_W];
   assign s3_head_sched = s3_word[HeadSchedBit];
   assign s3_busy = s3_word[BusyBit];
+  assign s3_next_len = s3_word[NextLenLo+:RSF_SIZE_W];
+  assign s3_ahead = s3_word[AheadBit];
 
   rsf_crd_src_out u_out (
       .clk             (clk),
@@ -518,6 +551,8 @@ module rsf_crd_src (
       .s3_head_len     (s3_head_len),
       .s3_head_sched   (s3_head_sched),
       .s3_busy         (s3_busy),
+      .s3_next_len     (s3_next_len),
+      .s3_ahead        (s3_ahead),
       .crd_voq_elig    (crd_voq_elig),
       .crd_voq_more    (crd_voq_more),
       .tx_rd_en        (tx_rd_en),

@@ -13,6 +13,7 @@ module rsf_crd_src_arb (
     ing_voq_upd_head_len,
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
+    ing_voq_upd_next_len,
     ing_overflow,
     spr_go_valid,
     spr_go_voq,
@@ -39,8 +40,8 @@ module rsf_crd_src_arb (
   // Grant lane: {valid, resync, epoch, limit}
   localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
 
-  // VOQ update: {head_new, head_sched, head_len, cells}
-  localparam integer IngW = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  // VOQ update: {head_new, next_len, head_sched, head_len, cells}
+  localparam integer IngW = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
   localparam integer ArgW = IngW;
 
   // same codes as in rsf_crd_src
@@ -65,6 +66,7 @@ module rsf_crd_src_arb (
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
+  input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
   output wire ing_overflow;
   input wire spr_go_valid;
   input wire [RSF_VOQ_W-1:0] spr_go_voq;
@@ -121,6 +123,7 @@ module rsf_crd_src_arb (
       .push(ing_voq_upd_valid),
       .wdata({
         ing_voq_upd_head_new,
+        ing_voq_upd_next_len,
         ing_voq_upd_head_sched,
         ing_voq_upd_head_len,
         ing_voq_upd_cells,

@@ -1,7 +1,7 @@
 // Write-back side of the source pipeline. From each flow word written in s3
-// we derive the eligible hint of its VOQ and whether a charged packet of it
-// has more cells behind, the request lane that the message block sends, and a
-// trigger when the head packet has just become stuck.
+// we derive the eligible hint of its VOQ, whether its charged packet may still
+// be followed by one charged behind it, the request lane that the message
+// block sends, and a trigger when the head packet has just become stuck.
 module rsf_crd_src_out (
     clk,
     rst_n,
@@ -24,6 +24,8 @@ module rsf_crd_src_out (
     s3_head_len,
     s3_head_sched,
     s3_busy,
+    s3_next_len,
+    s3_ahead,
     crd_voq_elig,
     crd_voq_more,
     tx_rd_en,
@@ -66,6 +68,8 @@ module rsf_crd_src_out (
   input wire [RSF_SIZE_W-1:0] s3_head_len;
   input wire s3_head_sched;
   input wire s3_busy;
+  input wire [RSF_SIZE_W-1:0] s3_next_len;
+  input wire s3_ahead;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
   input wire tx_rd_en;
@@ -80,6 +84,9 @@ module rsf_crd_src_out (
   wire [  RSF_SEQ_W-1:0] s3_diff;
   wire                   s3_behind;
   wire                   s3_covers;
+  wire [ RSF_SIZE_W-1:0] s3_charge_len;
+  wire                   s3_chargeable;
+  wire                   s3_next_short;
   wire                   s3_fresh;
   wire                   s3_credit;
   wire                   s3_serve;
@@ -124,8 +131,12 @@ module rsf_crd_src_out (
       .tv_done   (unused_tv_done)
   );
 
-  assign s3_covers = !s3_behind && (s3_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_head_len});
+  assign s3_charge_len = s3_busy ? s3_next_len : s3_head_len;
+  assign s3_covers = !s3_behind && (s3_diff >= {{(RSF_SEQ_W - RSF_SIZE_W) {1'b0}}, s3_charge_len});
   assign s3_fresh = fresh_q[s3_idx];
+  assign s3_chargeable = s3_busy ? (!s3_ahead && (s3_next_len != {RSF_SIZE_W{1'b0}})) :
+                         (s3_fresh && !s3_head_sched && (s3_head_len != {RSF_SIZE_W{1'b0}}));
+  assign s3_next_short = s3_busy && !s3_ahead && (s3_next_len != {RSF_SIZE_W{1'b0}}) && !s3_covers;
   assign s3_credit =
       (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_GC) ||
       (csr_class_mode[s3_idx[RSF_CLASS_W-1:0]*RSF_MODE_W+:RSF_MODE_W] == RSF_MODE_BE);
@@ -162,15 +173,16 @@ module rsf_crd_src_out (
   generate
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_elig
       assign elig_d[v] = (s3_valid && (s3_idx == v[RSF_VOQ_W-1:0])) ?
-          (run && s3_serve && s3_synced && s3_fresh && !s3_head_sched &&
-           (s3_head_len != {RSF_SIZE_W{1'b0}}) && s3_covers &&
+          (run && s3_serve && s3_synced && s3_chargeable && s3_covers &&
            ing_voq_nonempty[v] && !voq_removed[v]) :
           (elig_q[v] && run && ing_voq_nonempty[v] && !voq_removed[v]);
 
       // Until the packet's first pop the backlog still counts the packet
       // itself, so the flag can be set with nothing behind it for a while.
+      // A packet behind that is known to lack credit clears it.
       assign more_d[v] = (s3_valid && (s3_idx == v[RSF_VOQ_W-1:0])) ?
-          (run && s3_busy && (s3_backlog != {RSF_VOQ_CNT_W{1'b0}})) : (more_q[v] && run);
+          (run && s3_busy && (s3_backlog != {RSF_VOQ_CNT_W{1'b0}}) && !s3_next_short) :
+          (more_q[v] && run);
     end
   endgenerate
 

@@ -35,6 +35,7 @@ module rsf_ing (
     ing_voq_upd_head_len,
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
+    ing_voq_upd_next_len,
     ing_voq_nonempty,
     ing_voq_sched,
     ing_cell_valid,
@@ -92,6 +93,7 @@ module rsf_ing (
   output wire [RSF_SIZE_W-1:0] ing_voq_upd_head_len;
   output wire ing_voq_upd_head_sched;
   output wire ing_voq_upd_head_new;
+  output wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
   output wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   output wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
   output wire ing_cell_valid;
@@ -202,7 +204,11 @@ module rsf_ing (
   wire link_sched;
   wire link_single;
   wire link_double;
+  wire link_bad;
   wire link_perr;
+  wire peek_want;
+  wire [RSF_CBUF_AW-1:0] peek_addr;
+  wire peek_read;
 
   // Write stage
   wire ent_valid;
@@ -297,6 +303,9 @@ module rsf_ing (
       .flush_go     (flush_go),
       .pop_head     (pop_head),
       .flush_head   (flush_head),
+      .peek_want    (peek_want),
+      .peek_addr    (peek_addr),
+      .peek_read    (peek_read),
       .ws_store     (ws_store),
       .ws_link      (ws_link),
       .ws_append    (ws_append),
@@ -317,6 +326,7 @@ module rsf_ing (
       .link_sched   (link_sched),
       .link_single  (link_single),
       .link_double  (link_double),
+      .link_bad     (link_bad),
       .err          (link_perr)
   );
 
@@ -409,6 +419,10 @@ module rsf_ing (
       .link_len       (link_len),
       .link_bytes     (link_bytes),
       .link_sched     (link_sched),
+      .link_bad       (link_bad),
+      .peek_want      (peek_want),
+      .peek_addr      (peek_addr),
+      .peek_read      (peek_read),
       .app_pending    (ent_valid & ent_last),
       .app_valid      (ws_append),
       .app_voq        (ent_voq),
@@ -432,6 +446,7 @@ module rsf_ing (
       .upd_head_len   (ing_voq_upd_head_len),
       .upd_head_sched (ing_voq_upd_head_sched),
       .upd_head_new   (ing_voq_upd_head_new),
+      .upd_next_len   (ing_voq_upd_next_len),
       .voq_nonempty   (ing_voq_nonempty),
       .voq_sched      (ing_voq_sched),
       .busy           (voq_busy),

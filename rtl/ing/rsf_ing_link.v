@@ -14,6 +14,9 @@ module rsf_ing_link (
     flush_go,
     pop_head,
     flush_head,
+    peek_want,
+    peek_addr,
+    peek_read,
     ws_store,
     ws_link,
     ws_append,
@@ -34,6 +37,7 @@ module rsf_ing_link (
     link_sched,
     link_single,
     link_double,
+    link_bad,
     err
 );
 
@@ -61,6 +65,9 @@ module rsf_ing_link (
   input wire flush_go;
   input wire [RSF_CBUF_AW-1:0] pop_head;
   input wire [RSF_CBUF_AW-1:0] flush_head;
+  input wire peek_want;
+  input wire [RSF_CBUF_AW-1:0] peek_addr;
+  output wire peek_read;
 
   input wire ws_store;
   input wire ws_link;
@@ -83,6 +90,7 @@ module rsf_ing_link (
   output wire link_sched;
   output wire link_single;
   output wire link_double;
+  output wire link_bad;
   output wire err;
 
   // Link word, low bits first: next pointer, the descriptor of the packet
@@ -155,6 +163,7 @@ module rsf_ing_link (
   assign link_junk   = |link_fixed[SecdedW-1:LinkDescW];
   assign link_single = link_read_q & link_single_raw & !link_junk;
   assign link_double = link_read_q & (link_double_raw | link_junk);
+  assign link_bad    = link_double_raw | link_junk;
   assign link_next   = link_fixed[LinkNextLo+:RSF_CBUF_AW];
   assign link_len    = link_fixed[LinkLenLo+:RSF_SIZE_W];
   assign link_bytes  = link_fixed[LinkBytesLo+:RSF_SIZE_W];
@@ -175,6 +184,10 @@ module rsf_ing_link (
                                  : (spare_count_q != SparesFull);
   assign alloc_issue = run & !pop & !flush_go & alloc_room & (free_count_q >= AllocMinFree);
   assign alloc_addr = alloc_done ? link_next : free_head_q;
+
+  // The look-ahead walk takes the port last. Its reads are left out of the
+  // error flags, because the pop of the same cell reports them.
+  assign peek_read = peek_want & !pop & !flush_go & !alloc_issue;
 
   always @* begin
     free_d = free_q;
@@ -371,9 +384,9 @@ module rsf_ing_link (
   ) u_link_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .a_en   (pop | flush_go | alloc_issue),
+      .a_en   (pop | flush_go | alloc_issue | peek_read),
       .a_we   (1'b0),
-      .a_addr (pop ? pop_head : (flush_go ? flush_head : alloc_addr)),
+      .a_addr (pop ? pop_head : (flush_go ? flush_head : (peek_read ? peek_addr : alloc_addr))),
       .a_wdata({RSF_LINK_W{1'b0}}),
       .a_rdata(link_rdata),
       .b_en   (b_write),

@@ -24,6 +24,10 @@ module rsf_ing_voq (
     link_len,
     link_bytes,
     link_sched,
+    link_bad,
+    peek_want,
+    peek_addr,
+    peek_read,
     app_pending,
     app_valid,
     app_voq,
@@ -47,6 +51,7 @@ module rsf_ing_voq (
     upd_head_len,
     upd_head_sched,
     upd_head_new,
+    upd_next_len,
     voq_nonempty,
     voq_sched,
     busy,
@@ -91,7 +96,8 @@ module rsf_ing_voq (
   localparam integer UpdLenLo = UpdCellsLo + RSF_VOQ_CNT_W;
   localparam integer UpdSched = UpdLenLo + RSF_SIZE_W;
   localparam integer UpdNew = UpdSched + 1;
-  localparam integer UpdW = UpdNew + 1;
+  localparam integer UpdNextLo = UpdNew + 1;
+  localparam integer UpdW = UpdNextLo + RSF_SIZE_W;
 
   // Pending head write
   localparam integer PendValid = 0;
@@ -121,6 +127,10 @@ module rsf_ing_voq (
   input wire [RSF_SIZE_W-1:0] link_len;
   input wire [RSF_SIZE_W-1:0] link_bytes;
   input wire link_sched;
+  input wire link_bad;
+  output wire peek_want;
+  output wire [RSF_CBUF_AW-1:0] peek_addr;
+  input wire peek_read;
 
   input wire app_pending;
   input wire app_valid;
@@ -148,6 +158,7 @@ module rsf_ing_voq (
   output wire [RSF_SIZE_W-1:0] upd_head_len;
   output wire upd_head_sched;
   output wire upd_head_new;
+  output wire [RSF_SIZE_W-1:0] upd_next_len;
   output wire [RSF_NUM_VOQ-1:0] voq_nonempty;
   output wire [RSF_NUM_VOQ-1:0] voq_sched;
   output wire [RSF_NUM_VOQ-1:0] busy;
@@ -471,6 +482,104 @@ module rsf_ing_voq (
       .err  (pend_perr)
   );
 
+  // Look-ahead walk. The descriptor of the packet behind a head sits in the
+  // link word of the head's last cell, so we follow the head packet in
+  // progress down its chain, one link read in a cycle that leaves port A
+  // free, and report that descriptor's length with the VOQ's updates. A
+  // walk that the pops catch up with starts again at the next cell to pop,
+  // because the cells behind the pops go back to the free list.
+  localparam integer PeekValid = 0;
+  localparam integer PeekDone = 1;
+  localparam integer PeekRead = 2;
+  localparam integer PeekVoqLo = 3;
+  localparam integer PeekAddrLo = PeekVoqLo + RSF_VOQ_W;
+  localparam integer PeekLeftLo = PeekAddrLo + RSF_CBUF_AW;
+  localparam integer PeekLenLo = PeekLeftLo + PosW;
+  localparam integer PeekW = PeekLenLo + RSF_SIZE_W;
+  localparam [PosW-1:0] PosTwo = 2;
+
+  wire [PeekW-1:0] peek_q;
+  reg [PeekW-1:0] peek_d;
+  wire peek_perr;
+  wire [PosW-1:0] start_left;
+  wire credit_pop;
+  wire peek_start;
+  wire peek_stop;
+  wire peek_hit;
+  wire [RSF_VOQ_CNT_W-1:0] cells_before;
+  wire app_behind_head;
+  reg [RSF_SIZE_W-1:0] next_len;
+
+  // Cells from the next one to pop to the head's last cell, modulo 32 so
+  // that a 32-cell head needs no sixth bit.
+  assign start_left = len[PosW-1:0] - pos - PosTwo;
+  assign credit_pop = s1_valid & (s1_kind == KindPop) & !s1_eop & !word[TabSched];
+  assign peek_start = credit_pop & (!peek_q[PeekValid] | ((peek_q[PeekVoqLo+:RSF_VOQ_W] == s1_voq)
+      & !peek_q[PeekDone] & (peek_q[PeekLeftLo+:PosW] > start_left)));
+  assign peek_stop = drop_busy | init
+      | (s1_step & s1_eop & (peek_q[PeekVoqLo+:RSF_VOQ_W] == s1_voq));
+
+  always @* begin
+    peek_d = peek_q;
+    peek_d[PeekRead] = peek_read & !peek_start & !peek_stop;
+    if (peek_q[PeekRead]) begin
+      if (link_bad || (peek_q[PeekLeftLo+:PosW] == {PosW{1'b0}})) begin
+        peek_d[PeekDone] = 1'b1;
+        peek_d[PeekLenLo+:RSF_SIZE_W] = (link_bad || link_sched) ? {RSF_SIZE_W{1'b0}} : link_len;
+      end else begin
+        peek_d[PeekAddrLo+:RSF_CBUF_AW] = link_next;
+        peek_d[PeekLeftLo+:PosW] = peek_q[PeekLeftLo+:PosW] - 1'b1;
+      end
+    end
+    if (peek_start) begin
+      peek_d[PeekValid] = 1'b1;
+      peek_d[PeekDone] = 1'b0;
+      peek_d[PeekVoqLo+:RSF_VOQ_W] = s1_voq;
+      peek_d[PeekAddrLo+:RSF_CBUF_AW] = link_next;
+      peek_d[PeekLeftLo+:PosW] = start_left;
+      peek_d[PeekLenLo+:RSF_SIZE_W] = {RSF_SIZE_W{1'b0}};
+    end
+    if (peek_stop) begin
+      peek_d[PeekValid] = 1'b0;
+      peek_d[PeekDone]  = 1'b0;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(PeekW)
+  ) u_peek (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (peek_d),
+      .q    (peek_q),
+      .err  (peek_perr)
+  );
+
+  assign peek_want = peek_q[PeekValid] & !peek_q[PeekDone] & !peek_q[PeekRead];
+  assign peek_addr = peek_q[PeekAddrLo+:RSF_CBUF_AW];
+
+  // Length behind the head. An append right behind the head gives it at
+  // once, which also covers a walk that read the last cell before the append
+  // wrote it. Scheduled packets are left out, since they are never charged.
+  assign peek_hit = peek_q[PeekValid] & peek_q[PeekDone] & (peek_q[PeekVoqLo+:RSF_VOQ_W] == s1_voq);
+  assign cells_before = cells_old - {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, s1_q[S1LenLo+:RSF_SIZE_W]};
+  assign app_behind_head = s1_app & !s1_q[S1Empty] & !s1_flushing & !s1_q[S1Sched]
+      & (cells_before == {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, head_unsent});
+
+  always @* begin
+    if ((s1_step & s1_eop) | flush_after) begin
+      next_len = {RSF_SIZE_W{1'b0}};
+    end else if (peek_hit) begin
+      next_len = peek_q[PeekLenLo+:RSF_SIZE_W];
+    end else if (app_behind_head) begin
+      next_len = s1_q[S1LenLo+:RSF_SIZE_W];
+    end else begin
+      next_len = {RSF_SIZE_W{1'b0}};
+    end
+  end
+
   // Update stream
   wire [UpdW-1:0] upd_q;
   reg [UpdW-1:0] upd_d;
@@ -484,6 +593,7 @@ module rsf_ing_voq (
     upd_d[UpdLenLo+:RSF_SIZE_W] = flush_after ? {RSF_SIZE_W{1'b0}} : tab_new[TabLenLo+:RSF_SIZE_W];
     upd_d[UpdSched] = tab_new[TabSched] & !flush_after;
     upd_d[UpdNew] = head_new;
+    upd_d[UpdNextLo+:RSF_SIZE_W] = next_len;
   end
 
   rsf_preg #(
@@ -504,10 +614,13 @@ module rsf_ing_voq (
   assign upd_head_len   = upd_q[UpdLenLo+:RSF_SIZE_W];
   assign upd_head_sched = upd_q[UpdSched];
   assign upd_head_new   = upd_q[UpdNew];
+  assign upd_next_len   = upd_q[UpdNextLo+:RSF_SIZE_W];
 
   // Summary flags, one register per queue to keep a wide parity tree off
   // stage 1. A head is busy from its go, or its first pop, to the pop of its
-  // last cell, and a busy head is never flushed. A head is flushing from the
+  // last cell, and a busy head is never flushed. A go that comes while the
+  // head is busy charges the packet behind it, which is then marked and
+  // takes over the busy flag at the EOP pop. A head is flushing from the
   // first flush step of a packet that is not its EOP to the step of its EOP,
   // and the walk takes it whatever the destination's state is then. While
   // drop_busy is high, a busy head turns into a flushing one in a cycle with
@@ -519,8 +632,8 @@ module rsf_ing_voq (
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_sum
       wire write;
       wire popping;
-      reg [3:0] sum_d;
-      wire [3:0] sum_q;
+      reg [4:0] sum_d;
+      wire [4:0] sum_q;
 
       assign write = s1_valid & (s1_voq == v);
       assign popping = (pop_valid & (pop_voq == v)) | write;
@@ -533,20 +646,25 @@ module rsf_ing_voq (
           sum_d[3] = flush_after;
         end
         if (write && s1_kind == KindPop) begin
-          sum_d[2] = !s1_eop;
+          sum_d[2] = !s1_eop | sum_q[4];
+          sum_d[4] = sum_q[4] & !s1_eop;
         end
         if (drop_busy && sum_q[2] && !popping) begin
           sum_d[1] = 1'b0;
           sum_d[2] = 1'b0;
           sum_d[3] = 1'b1;
         end
+        if (drop_busy) begin
+          sum_d[4] = 1'b0;
+        end
         if (go_granted && go_grant_voq == v) begin
+          sum_d[4] = sum_d[2];
           sum_d[2] = 1'b1;
         end
       end
 
       rsf_preg #(
-          .WIDTH(4)
+          .WIDTH(5)
       ) u_summary (
           .clk  (clk),
           .rst_n(rst_n),
@@ -565,6 +683,6 @@ module rsf_ing_voq (
   endgenerate
 
   assign err = s1_perr | (|head_perr) | (|tail_perr) | (|cells_perr) | fwd_perr | upd_perr
-      | pend_perr | (|sum_perr) | read_ok_perr;
+      | pend_perr | (|sum_perr) | read_ok_perr | peek_perr;
 
 endmodule

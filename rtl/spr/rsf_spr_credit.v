@@ -1,10 +1,9 @@
 // Credit packets for the slot selector. We ask rsf_crd for a go on one VOQ
 // at a time, keep the packet in progress and one more packet that rsf_crd
 // has already charged, and number the cells from the sequence number of the
-// go. The selector tells us when it sends the next cell. A VOQ can only be
-// charged for its next packet once the last cell of its current one has been
-// popped, so BE VOQs get no go while a GC VOQ has a charged packet with more
-// cells queued behind it.
+// go. The selector tells us when it sends the next cell. The VOQ in progress
+// can be charged for the packet behind it once rsf_ing has found that
+// packet's length, and until then BE VOQs get no go while a GC VOQ is marked.
 module rsf_spr_credit (
     input  wire        clk,
     input  wire        rst_n,
@@ -59,7 +58,7 @@ module rsf_spr_credit (
   // Go request
   reg     [RSF_NUM_VOQ-1:0] gc_voq;
   reg     [RSF_NUM_VOQ-1:0] dest_reachable;
-  reg     [RSF_NUM_VOQ-1:0] current_voq;
+  reg     [RSF_NUM_VOQ-1:0] granted_voq;
   wire    [RSF_NUM_VOQ-1:0] candidate;
   wire    [RSF_NUM_VOQ-1:0] candidate_gc_q;
   wire    [RSF_NUM_VOQ-1:0] candidate_be_q;
@@ -85,15 +84,17 @@ module rsf_spr_credit (
       dest_reachable[class_index] =
           |(peer_rx_mask[RSF_NUM_PLANES*(class_index/RSF_NUM_CLASSES)+:RSF_NUM_PLANES] &
             plane_active);
-      current_voq[class_index] = pkt_active_q && (pkt_voq_q == class_index[RSF_VOQ_W-1:0]);
+      granted_voq[class_index] = go_granted && (go_voq_q == class_index[RSF_VOQ_W-1:0]);
     end
   end
 
   // The candidates are registered to keep the wide arbiters off the input
-  // paths. The packet in progress is masked after the register, because a
-  // go for its VOQ would only be refused. A VOQ held at a mode change gets no
-  // go, since the go charges the packet and commits us to sending it.
-  assign candidate = crd_voq_elig & ing_voq_nonempty & ~ing_voq_sched & ~mode_wait & dest_reachable;
+  // paths. The hint of a VOQ that has just been granted shows the charge a
+  // cycle later, so the VOQ is left out for that cycle. A VOQ held at a mode
+  // change gets no go, since the go charges the packet and commits us to
+  // sending it.
+  assign candidate = crd_voq_elig & ing_voq_nonempty & ~ing_voq_sched & ~mode_wait &
+                     dest_reachable & ~granted_voq;
 
   // The hold is registered with the candidates, so a GC VOQ whose next head
   // has just been judged is seen in the same cycle as the end of its hold. A
@@ -116,7 +117,7 @@ module rsf_spr_credit (
       .clk    (clk),
       .rst_n  (rst_n),
       .lat    (sm_latent),
-      .req    (candidate_gc_q & ~current_voq),
+      .req    (candidate_gc_q),
       .advance(go_issue & gc_any),
       .idx    (gc_idx),
       .any    (gc_any),
@@ -127,7 +128,7 @@ module rsf_spr_credit (
       .clk    (clk),
       .rst_n  (rst_n),
       .lat    (sm_latent),
-      .req    (candidate_be_q & ~current_voq),
+      .req    (candidate_be_q),
       .advance(go_issue & ~gc_any),
       .idx    (be_idx),
       .any    (be_any),

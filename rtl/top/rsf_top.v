@@ -113,6 +113,7 @@ module rsf_top (
   wire [                    RSF_SIZE_W-1:0] ing_voq_upd_head_len;
   wire                                      ing_voq_upd_head_sched;
   wire                                      ing_voq_upd_head_new;
+  wire [                    RSF_SIZE_W-1:0] ing_voq_upd_next_len;
   wire [                   RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   wire [                   RSF_NUM_VOQ-1:0] ing_voq_sched;
   wire                                      ing_cell_valid;
@@ -288,6 +289,7 @@ module rsf_top (
       .ing_voq_upd_head_len  (ing_voq_upd_head_len),
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+      .ing_voq_upd_next_len  (ing_voq_upd_next_len),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .ing_voq_sched         (ing_voq_sched),
       .ing_cell_valid        (ing_cell_valid),
@@ -407,6 +409,7 @@ module rsf_top (
       .ing_voq_upd_head_len  (ing_voq_upd_head_len),
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+      .ing_voq_upd_next_len  (ing_voq_upd_next_len),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .ing_voq_sched         (ing_voq_sched),
       .spr_go_valid          (spr_go_valid),

@@ -1080,6 +1080,7 @@ class crd_env;
     vif.ing_voq_upd_head_len = '0;
     vif.ing_voq_upd_head_sched = 0;
     vif.ing_voq_upd_head_new = 0;
+    vif.ing_voq_upd_next_len = '0;
     vif.ing_voq_nonempty = '0;
     vif.ing_voq_sched = '0;
     vif.spr_go_valid = 0;

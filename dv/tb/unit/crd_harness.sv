@@ -22,6 +22,7 @@ module crd_harness (
       .ing_voq_upd_head_len  (bus.ing_voq_upd_head_len),
       .ing_voq_upd_head_sched(bus.ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (bus.ing_voq_upd_head_new),
+      .ing_voq_upd_next_len  (bus.ing_voq_upd_next_len),
       .ing_voq_nonempty      (bus.ing_voq_nonempty),
       .ing_voq_sched         (bus.ing_voq_sched),
       .spr_go_valid          (bus.spr_go_valid),

@@ -24,6 +24,7 @@ interface crd_if (
   logic [  5:0] ing_voq_upd_head_len;
   logic         ing_voq_upd_head_sched;
   logic         ing_voq_upd_head_new;
+  logic [  5:0] ing_voq_upd_next_len;
   logic [ 63:0] ing_voq_nonempty;
   logic [ 63:0] ing_voq_sched;
   logic         spr_go_valid;

@@ -30,6 +30,7 @@ logic [ 11:0] ing_voq_upd_cells;
 logic [  5:0] ing_voq_upd_head_len;
 logic         ing_voq_upd_head_sched;
 logic         ing_voq_upd_head_new;
+logic [  5:0] ing_voq_upd_next_len;
 logic [ 63:0] ing_voq_nonempty;
 logic [ 63:0] ing_voq_sched;
 logic         ing_cell_valid;
@@ -80,6 +81,7 @@ rsf_ing dut (
     .ing_voq_upd_head_len  (ing_voq_upd_head_len),
     .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
     .ing_voq_upd_head_new  (ing_voq_upd_head_new),
+    .ing_voq_upd_next_len  (ing_voq_upd_next_len),
     .ing_voq_nonempty      (ing_voq_nonempty),
     .ing_voq_sched         (ing_voq_sched),
     .ing_cell_valid        (ing_cell_valid),
