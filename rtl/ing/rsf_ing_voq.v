@@ -523,13 +523,19 @@ module rsf_ing_voq (
     peek_d = peek_q;
     peek_d[PeekRead] = peek_read & !peek_start & !peek_stop;
     if (peek_q[PeekRead]) begin
-      if (link_bad || (peek_q[PeekLeftLo+:PosW] == {PosW{1'b0}})) begin
+      if (link_bad) begin
+        peek_d[PeekValid] = 1'b0;
+      end else if (peek_q[PeekLeftLo+:PosW] == {PosW{1'b0}}) begin
         peek_d[PeekDone] = 1'b1;
-        peek_d[PeekLenLo+:RSF_SIZE_W] = (link_bad || link_sched) ? {RSF_SIZE_W{1'b0}} : link_len;
+        peek_d[PeekLenLo+:RSF_SIZE_W] = link_sched ? {RSF_SIZE_W{1'b0}} : link_len;
       end else begin
         peek_d[PeekAddrLo+:RSF_CBUF_AW] = link_next;
         peek_d[PeekLeftLo+:PosW] = peek_q[PeekLeftLo+:PosW] - 1'b1;
       end
+    end
+    if (app_valid && (app_voq == peek_q[PeekVoqLo+:RSF_VOQ_W]) && peek_q[PeekDone] &&
+        (peek_q[PeekLenLo+:RSF_SIZE_W] == {RSF_SIZE_W{1'b0}})) begin
+      peek_d[PeekDone] = 1'b0;
     end
     if (peek_start) begin
       peek_d[PeekValid] = 1'b1;
@@ -561,8 +567,9 @@ module rsf_ing_voq (
   assign peek_addr = peek_q[PeekAddrLo+:RSF_CBUF_AW];
 
   // Length behind the head. An append right behind the head gives it at
-  // once, which also covers a walk that read the last cell before the append
-  // wrote it. Scheduled packets are left out, since they are never charged.
+  // once, and a walk that found no packet behind reads the last cell again
+  // after an append to its VOQ, which covers an append that met a pop in
+  // stage 0. Scheduled packets are left out, since they are never charged.
   assign peek_hit = peek_q[PeekValid] & peek_q[PeekDone] & (peek_q[PeekVoqLo+:RSF_VOQ_W] == s1_voq);
   assign cells_before = cells_old - {{(RSF_VOQ_CNT_W - RSF_SIZE_W) {1'b0}}, s1_q[S1LenLo+:RSF_SIZE_W]};
   assign app_behind_head = s1_app & !s1_q[S1Empty] & !s1_flushing & !s1_q[S1Sched]
@@ -571,10 +578,10 @@ module rsf_ing_voq (
   always @* begin
     if ((s1_step & s1_eop) | flush_after) begin
       next_len = {RSF_SIZE_W{1'b0}};
-    end else if (peek_hit) begin
-      next_len = peek_q[PeekLenLo+:RSF_SIZE_W];
     end else if (app_behind_head) begin
       next_len = s1_q[S1LenLo+:RSF_SIZE_W];
+    end else if (peek_hit) begin
+      next_len = peek_q[PeekLenLo+:RSF_SIZE_W];
     end else begin
       next_len = {RSF_SIZE_W{1'b0}};
     end

@@ -64,22 +64,22 @@ module tb_spr_gc_next;
   // Source side of rsf_crd and rsf_ing for the two VOQs, with credit for everything. A VOQ
   // is eligible for a fresh head, or, while its packet is sent, once ing has reported the
   // length of the packet behind it and that packet is not charged yet.
-  int  waiting    [2] [$];
-  int  charged    [2];
-  bit  fresh      [2];
-  bit  known      [2];
-  int  next_seq   [2];
-  int  sent       [2];
-  int  cycle;
-  int  known_due  [2] [$];
-  int  end_due    [2] [$];
-  int  ask_voq;
-  int  ask_due;
-  int  granted_voq[$];
-  int  granted_len[$];
-  int  cells_taken;
-  int  order      [$];
-  int  empty_slots;
+  int waiting     [2] [$];
+  int charged     [2];
+  bit fresh       [2];
+  bit known       [2];
+  int next_seq    [2];
+  int sent        [2];
+  int cycle;
+  int known_due   [2] [$];
+  int end_due     [2] [$];
+  int ask_voq;
+  int ask_due;
+  int granted_voq [$];
+  int granted_len [$];
+  int cells_taken;
+  int order       [$];
+  int empty_slots;
 
   function automatic int side(int voq);
     return voq == GcVoq ? 0 : 1;
