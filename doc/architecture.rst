@@ -106,7 +106,8 @@ VOQ updates (rsf_ing to rsf_crd and rsf_spr)
    update: an append to an empty VOQ, or the pop or flush of the head
    packet's EOP cell with another packet behind it). A head packet that is
    being flushed shows as no head: length 0, and its cells left out of
-   ``ing_voq_upd_cells``. rsf_ing also watches the packet go below, so that a
+   ``ing_voq_upd_cells``. ``ing_voq_upd_next_len`` is the length of the
+   credit packet behind the head once rsf_ing knows it, and 0 otherwise. rsf_ing also watches the packet go below, so that a
    flush never takes a packet that has started.
    The summary flops
    ``ing_voq_nonempty`` and ``ing_voq_sched`` (head packet is scheduled)
@@ -123,14 +124,17 @@ Packet start (rsf_spr to rsf_crd)
    exactly ``RSF_GO_LAT`` cycles later rsf_crd answers with
    ``crd_go_done`` and ``crd_go_ok``, ``crd_go_seq`` (sequence number of the
    first cell) and ``crd_go_len`` (cells in the packet). A go is given only
-   when the flow is synced, its head packet is fresh (``head_new`` seen since
-   the last go), and ``limit - next_seq`` covers ``crd_go_len``. In the same
+   when the flow is synced, ``limit - next_seq`` covers ``crd_go_len`` and
+   there is a packet to charge: the head packet when it is fresh
+   (``head_new`` seen since the last go), or, while the head is busy, the
+   packet behind it once its length is known and only once. In the same
    pass ``next_seq`` advances by the length, so the whole packet is charged
    before its first cell leaves. rsf_spr has one request outstanding at a
    time and numbers the cells ``crd_go_seq`` upward. A cell with an
    uncorrectable error is not sent but still uses its number. The hint
    ``crd_voq_elig`` holds one bit per VOQ, and ``crd_voq_more`` marks each
-   VOQ whose charged packet has not ended while cells are queued behind it.
+   VOQ whose charged packet has not ended while cells are queued behind it,
+   unless the packet behind is known and its credit falls short.
 
 Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
@@ -322,8 +326,9 @@ it when.
      - cells queued
      - The queue cap in ``rsf_ing_rx`` needs the count of the beat's VOQ in
        the cycle of the beat
-   * - Summary registers, 64 x 4 bits
-     - ``ing_voq_nonempty``, ``ing_voq_sched``, head busy, head flushing
+   * - Summary registers, 64 x 5 bits
+     - ``ing_voq_nonempty``, ``ing_voq_sched``, head busy, head flushing,
+       packet behind the head charged
      - Flush selection and the other units
 
 Each register file word and each VOQ's summary bits are an ``rsf_preg`` with
@@ -378,7 +383,7 @@ The accesses per cycle are well inside the ports. In the worst case
 0.42 requests per cycle against one read and one write per cycle. Flush steps
 use the cycles left over, at most one every other cycle. Port A of the link
 RAM reads for pops (4 per 18 cycles), allocations (2 per 5 cycles) and flush
-steps. Port B writes for pops and flush steps (the freed cell goes to the
+steps, and the look-ahead walk takes the cycles that none of them uses. Port B writes for pops and flush steps (the freed cell goes to the
 free list), for the link of every cell that is not the last of its packet,
 and for appends and drops. The cell buffer sees 4 reads per 18 cycles and 2
 writes per 5 cycles, about 62% busy.
@@ -394,6 +399,44 @@ empty VOQ and for a pop or flush step of a head packet's last cell with
 another packet behind it. A pop at cycle t gives its update at t + 2, well
 before a later pop of the same VOQ (no earlier than t + 4) returns data at
 t + 7. The summary registers change in the same cycle as the update register.
+
+Look-ahead walk
+~~~~~~~~~~~~~~~
+
+rsf_crd can charge a VOQ for the packet behind its head while the head is
+sent, but it needs that packet's length, and the length sits in the link word
+of the head's last cell. We find it with one walk register for the credit
+head in progress. The pop of a credit head's cell that is not its EOP starts
+the walk at the next cell, with the number of cells left to the head's last
+cell. The walk reads one link word in a cycle where port A has no pop, flush
+step or allocation, takes the next pointer in the following cycle and reads
+again, so it covers a cell every second free cycle. The link word of the last
+cell names the packet behind, and its length (0 for a scheduled packet or
+none) is kept in the register until the head's EOP step. Every later update
+of that VOQ carries it in ``ing_voq_upd_next_len``. Only one credit packet is
+in progress at a time, so one register is enough, and the walk is not a
+search. For example, a 9-cell head needs eight walk reads, about 16 free
+cycles, while its other eight pops take at least 32 cycles.
+
+Three cases need care:
+
+* The pops free each cell they pass, and a freed cell can be written for a
+  new packet. A walk that the pops have caught up with (its cells left are
+  more than the head has left after the pop) starts again at the next cell
+  to pop.
+* A packet appended right behind the head is reported by the append's own
+  update, because the walk may already have read the last cell. A walk that
+  found nothing behind also reads the last cell again after any append to
+  its VOQ, which covers an append whose stage 0 met a pop.
+* A walk read with an uncorrectable error drops the walk. It is neither
+  counted nor flagged, since the pop of the same cell reports it, and the
+  next pop may start the walk again.
+
+A go that comes while the head is busy charges the packet behind it. rsf_ing
+sets that VOQ's fifth summary bit, and the EOP pop of the head moves it into
+the busy bit, so the charged packet is busy from its first cell on and the
+flush never takes it. A disable clears the bit with the busy heads, and the
+packet then stays queued as a fresh head, because rsf_crd clears the flow.
 
 Flushes
 ~~~~~~~
@@ -415,9 +458,10 @@ flags in the cycle of the step. A VOQ wants a flush when it is not empty and:
 * its head is flushing.
 
 A VOQ whose head is busy is never stepped. The head is busy from the go that
-rsf_crd gives for it (or, for a scheduled packet, from its first pop) until
-the pop of its last cell, and also while a go request for the VOQ is waiting
-for its answer. So a packet that has started always finishes and the flush
+rsf_crd gives for it (or, for a scheduled packet, from its first pop), or
+from the EOP pop of the head before it when it was charged behind that head,
+until the pop of its last cell, and also while a go request for the VOQ is
+waiting for its answer. So a packet that has started always finishes and the flush
 takes the packets behind it.
 
 Each head packet has one owner, and busy and flushing never meet. rsf_ing
@@ -459,8 +503,8 @@ steps.
 Link RAM errors
 ~~~~~~~~~~~~~~~
 
-Every link word read (pop, flush step, allocation) is decoded straight from
-the RAM output. A single-bit error is corrected and counted. A double-bit
+Every link word read (pop, flush step, allocation, walk) is decoded straight
+from the RAM output, and everything below applies to all but the walk. A single-bit error is corrected and counted. A double-bit
 error sets the ECC2 checker flag in the following cycle, from a flop. A pop
 whose link word or cell has an uncorrectable error still returns the cell,
 marked ``ing_cell_uncorr``, and the cell is counted in ``ING_UNCORR``. Note
@@ -901,11 +945,13 @@ down, not in the destination's receive mask, or out of link credit.
 
 Credit packets
    The selector keeps the packet in progress (VOQ, next sequence number,
-   cells left) and one more packet that rsf_crd has already charged. When no
-   go is outstanding and no charged packet waits, it picks a VOQ that
-   ``crd_voq_elig`` and ``ing_voq_nonempty`` mark, whose head is not
-   scheduled, whose destination has an active plane in its receive mask, and
-   that is not the packet in progress. These candidates are registered, and
+   cells left) and one more packet that rsf_crd has already charged, which
+   can come from the same VOQ. When no go is outstanding and no charged
+   packet waits, it picks a VOQ that ``crd_voq_elig`` and
+   ``ing_voq_nonempty`` mark, whose head is not scheduled and whose
+   destination has an active plane in its receive mask. A VOQ granted in the
+   cycle of the choice is left out, because its hint shows the charge one
+   cycle later. These candidates are registered, and
    two pickers (``rsf_spr_pick``) choose among them, GC before BE. Each
    picker is a round robin over eight groups of eight VOQs (two destinations
    each) and a round robin inside every group, which keeps the carry chains
@@ -916,20 +962,22 @@ Credit packets
    destination's receive mask, and its number is ``crd_go_seq`` plus its
    index in the packet.
 
-   The VOQ in progress cannot be charged for its next packet, because rsf_crd
-   learns that packet's length only from the VOQ update of the current
-   packet's last pop, and gives a go only to a head that is fresh since the
-   last one. Left alone, the BE picker would then fill every such gap of a GC
+   The VOQ in progress becomes eligible again once rsf_ing has reported the
+   length of the packet behind its head (see `Look-ahead walk`_) and the
+   credit covers it. Until then the BE picker would fill the gap of a GC
    VOQ with a whole BE packet, and one GC VOQ against one BE VOQ would get
    half the link. So the BE picker is held while any GC VOQ has
    ``crd_voq_more`` set, which rsf_crd keeps for a VOQ from the write of its
-   go until the update that shows the packet's end, while the VOQ holds
-   cells behind the packet. The update that clears the mark also gives the
-   new head's eligible hint, and the hold is registered with the candidates,
-   so the GC VOQ is judged before any BE VOQ can take the slot. A granted GC
-   go also sets the hold for one cycle until the mark shows. If the new head
-   has no credit, the BE packet starts once the update is through. Other GC
-   VOQs are not held, so two busy GC VOQs still alternate with no gap.
+   go until the update that shows the end of its last charged packet, while
+   the VOQ holds cells behind it. The mark clears early when the packet
+   behind is known and its credit falls short. The update that makes the GC
+   VOQ eligible keeps the mark, and the hold is registered with the
+   candidates, so the GC VOQ is judged before any BE VOQ can take the slot.
+   A granted GC go also sets the hold for one cycle until the mark shows.
+   Other GC VOQs are not held, so two busy GC VOQs still alternate with no
+   gap. For example, when a GC VOQ and a BE VOQ both hold twelve packets
+   and have all the credit they need, the BE VOQ is charged only while the
+   last GC packet is sent.
 
 Scheduled cells
    The calendar entry of the plane (``cal_entry``) names the VOQ. The

@@ -559,9 +559,10 @@ and the sync is applied once ``freed`` has reached that ``next_seq`` and rob
 has answered every sync sent before it, so no cell in flight is lost.
 
 A source that receives ``gnt_resync`` with its current epoch while synced
-finishes the packet in progress, sets ``limit = next_seq``, advances its
-epoch and restarts the sync. The epoch advances after the last cell of that
-packet, and until then the flow sends no request and ignores grants. A flow
+finishes the packets it has charged (the one in progress and one charged
+behind it), sets ``limit = next_seq``, advances its epoch and restarts the
+sync. The epoch advances after the last cell of the last charged packet, and
+until then the flow sends no request and ignores grants. A flow
 that is not synced and has no packet in progress also advances its epoch on
 a resync with its current epoch, because the window has refused that sync. A
 resync with another epoch is ignored. The source leaves the unsynced state
@@ -826,12 +827,16 @@ go before BE VOQs, and round robin applies within each class of service. The
 packet's cells then take whichever slot of an allowed plane starts next, in
 sequence order, so a 6-cell packet on four planes is usually spread over
 planes 0, 1, 2, 3, 0, 1. One packet is sent at a time, and the next one is
-charged while it is sent, unless it comes from the same VOQ. A VOQ's next
-packet can only be charged after the last cell of its current one has left,
-so a VOQ that sends alone leaves a few slots empty between its packets. While
-a GC VOQ has a charged packet that is not finished and more cells queued
-behind it, no BE packet is charged. A packet whose destination can no longer
-be reached waits until a plane comes back.
+charged while it is sent, also when it comes from the same VOQ. A VOQ whose
+packet is being sent becomes eligible for the packet behind it once rsf_ing
+has reported that packet's length and the flow's credit covers it. While a
+GC VOQ has a charged packet that is not finished and cells queued behind it,
+no BE packet is charged, unless the packet behind is known to lack credit.
+So a GC VOQ with an eligible packet always goes before a BE VOQ. rsf_ing
+finds the length behind a head only after the head's first cell has left,
+so a VOQ that sends packets of a few cells alone can still leave slots empty
+between them. A packet whose destination can no longer be reached waits
+until a plane comes back.
 
 A calendar entry with its valid bit set names a destination and class. When
 the endpoint is locked and past its quiet period, and the head packet of that
