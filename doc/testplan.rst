@@ -235,6 +235,11 @@ goes out while a guaranteed window waits.
    * - The VOQ updates of a head being flushed show no head and leave its
        cells out.
      - ``ing_flush_pkt_end``
+   * - The VOQ updates of a head being sent report the length of the packet
+       behind it before the head's last pop, a go given meanwhile makes that
+       packet busy from the head's EOP pop, and a packet appended behind a
+       head in progress is reported too.
+     - ``ing_next_len``
    * - ``CTRL.ENABLE`` is cleared with a packet half sent and the next one
        charged. The rest of the started packet and the charged one are
        flushed and counted, and the packets behind them are sent after the
@@ -393,6 +398,12 @@ expected values computed in the testbench.
        when its mark clears with its hint set in the same cycle, and a GC
        packet with nothing behind lets the BE packet be charged behind it.
      - ``spr_gc_hold``
+   * - The go picker alone, with one GC and one BE VOQ that each hold twelve
+       packets of 9 to 32 cells and all the credit they need. Every GC
+       packet is charged while the one before it is sent, no slot is left
+       empty between GC packets, and every GC packet leaves before the first
+       BE packet.
+     - ``spr_gc_next``
 
 Traffic and throughput
 ======================

@@ -175,14 +175,17 @@ there without failing it.
 - A scheduled packet can still wait at `s_axis` behind a credit cell that
   the full cell buffer refuses (`ing_sched_behind_full`), because the room of
   a credit cell is decided after its beats are taken.
-- The source charges a VOQ for its next packet only once the last cell of its
-  current one has been popped, because rsf_crd learns that packet's length
-  from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
-  cells behind its charged packet holds every BE go until that update, so a
-  GC VOQ that sends alone leaves a few slots empty between its packets. The
-  two tests of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) do not
-  reach a case they can judge at their seeds, so the rule is checked only by
-  the unit test `spr_gc_hold`.
+- The source charges a VOQ for the packet behind its head only once rsf_ing
+  has walked the head's link chain to its last cell, which starts with the
+  head's first pop. A VOQ that sends packets of a few cells alone can
+  therefore still leave slots empty between them, and a GC VOQ with cells
+  behind its charged packet holds every BE go until then. The two top tests
+  of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) do not reach a
+  case they can judge at their seeds, so the rule is checked by the unit
+  tests `spr_gc_hold` and `spr_gc_next`, and the walk by `ing_next_len`.
+- At a disable, a packet charged behind the head of its own VOQ is not
+  flushed with that head. It stays queued and is charged again after the
+  enable, while a charged packet of another VOQ is flushed.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
