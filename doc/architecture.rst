@@ -435,8 +435,9 @@ Three cases need care:
 A go that comes while the head is busy charges the packet behind it. rsf_ing
 sets that VOQ's fifth summary bit, and the EOP pop of the head moves it into
 the busy bit, so the charged packet is busy from its first cell on and the
-flush never takes it. A disable clears the bit with the busy heads, and the
-packet then stays queued as a fresh head, because rsf_crd clears the flow.
+flush never takes it. After a disable the head is flushing instead, and its
+EOP step makes the charged packet a flushing head too, so a disable drops
+every packet whose go was given.
 
 Flushes
 ~~~~~~~

@@ -398,6 +398,8 @@ module rsf_ing_voq (
   wire last_cell;
   wire next_packet;
   wire head_new;
+  wire charged_flush;
+  wire [RSF_NUM_VOQ-1:0] behind_charged;
 
   // Count register files are read in stage 1 and are always current, because
   // an append in stage 0 writes its count only at the end of this cycle.
@@ -413,7 +415,7 @@ module rsf_ing_voq (
 
   assign last_cell = s1_step & (cells_old == {{(RSF_VOQ_CNT_W - 1) {1'b0}}, 1'b1});
   assign next_packet = s1_step & s1_eop & !last_cell;
-  assign head_new = next_packet | (s1_app & s1_q[S1Empty]);
+  assign head_new = (next_packet & !charged_flush) | (s1_app & s1_q[S1Empty]);
 
   always @* begin
     tab_new = word;
@@ -442,8 +444,12 @@ module rsf_ing_voq (
   wire s1_flushing;
   wire flush_after;
 
+  // A disable flushes a packet charged behind its head as well, so the EOP
+  // step of the flushed head turns the packet behind into a flushing head.
+  assign charged_flush = s1_step & s1_flush & s1_eop & !last_cell & behind_charged[s1_voq];
+
   assign s1_flushing = flushing[s1_voq];
-  assign flush_after = s1_step ? (s1_flush | s1_flushing) & !s1_eop & !last_cell
+  assign flush_after = s1_step ? ((s1_flush | s1_flushing) & !s1_eop & !last_cell) | charged_flush
                                : s1_flushing & !s1_q[S1Empty];
 
   // Cells the update leaves out, counted from the old word so that the link
@@ -452,7 +458,8 @@ module rsf_ing_voq (
 
   always @* begin
     if (s1_step) begin
-      held = s1_eop ? {{(RSF_SIZE_W - 1) {1'b0}}, 1'b1} : head_unsent;
+      held = s1_eop ? (charged_flush ? link_len + 1'b1 : {{(RSF_SIZE_W - 1) {1'b0}}, 1'b1})
+                    : head_unsent;
     end else if (s1_q[S1Empty] || (pos == {PosW{1'b0}} && !s1_flushing)) begin
       held = {RSF_SIZE_W{1'b0}};
     end else begin
@@ -627,12 +634,13 @@ module rsf_ing_voq (
   // stage 1. A head is busy from its go, or its first pop, to the pop of its
   // last cell, and a busy head is never flushed. A go that comes while the
   // head is busy charges the packet behind it, which is then marked and
-  // takes over the busy flag at the EOP pop. A head is flushing from the
-  // first flush step of a packet that is not its EOP to the step of its EOP,
-  // and the walk takes it whatever the destination's state is then. While
-  // drop_busy is high, a busy head turns into a flushing one in a cycle with
-  // no pop or write of its own in the pipeline, so every update shows the
-  // state its write left.
+  // takes over the busy flag at the EOP pop, or the flushing flag at the EOP
+  // step of a head that a disable turned into a flushing one. A head is
+  // flushing from the first flush step of a packet that is not its EOP to
+  // the step of its EOP, and the walk takes it whatever the destination's
+  // state is then. While drop_busy is high, a busy head turns into a
+  // flushing one in a cycle with no pop or write of its own in the pipeline,
+  // so every update shows the state its write left.
   wire [RSF_NUM_VOQ-1:0] sum_perr;
 
   generate
@@ -656,13 +664,13 @@ module rsf_ing_voq (
           sum_d[2] = !s1_eop | sum_q[4];
           sum_d[4] = sum_q[4] & !s1_eop;
         end
+        if (write && s1_kind == KindFlush && s1_eop) begin
+          sum_d[4] = 1'b0;
+        end
         if (drop_busy && sum_q[2] && !popping) begin
           sum_d[1] = 1'b0;
           sum_d[2] = 1'b0;
           sum_d[3] = 1'b1;
-        end
-        if (drop_busy) begin
-          sum_d[4] = 1'b0;
         end
         if (go_granted && go_grant_voq == v) begin
           sum_d[4] = sum_d[2];
@@ -686,6 +694,7 @@ module rsf_ing_voq (
       assign voq_sched[v] = sum_q[1];
       assign busy[v] = sum_q[2];
       assign flushing[v] = sum_q[3];
+      assign behind_charged[v] = sum_q[4];
     end
   endgenerate
 

@@ -183,9 +183,6 @@ there without failing it.
   of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) do not reach a
   case they can judge at their seeds, so the rule is checked by the unit
   tests `spr_gc_hold` and `spr_gc_next`, and the walk by `ing_next_len`.
-- At a disable, a packet charged behind the head of its own VOQ is not
-  flushed with that head. It stays queued and is charged again after the
-  enable, while a charged packet of another VOQ is flushed.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
