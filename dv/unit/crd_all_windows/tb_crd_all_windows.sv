@@ -5,7 +5,7 @@ module tb_crd_all_windows;
   localparam int PEERS = 15;
   localparam int FLOWS = PEERS * RSF_NUM_CLASSES;
   localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
-  localparam int SRC_ARG_W = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam int SRC_ARG_W = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
   localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
 

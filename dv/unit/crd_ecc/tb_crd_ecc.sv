@@ -4,11 +4,11 @@ module tb_crd_ecc;
 
   // request stage layout of the two pipelines: {valid, op, index, argument}
   localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
-  localparam int SRC_ARG_W = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam int SRC_ARG_W = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
   localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
   localparam int DST_WORD_W = 89;
-  localparam int SRC_WORD_W = 48;
+  localparam int SRC_WORD_W = 55;
   localparam int LIMIT = 600;
 
   logic clk = 1'b0;

@@ -6,11 +6,11 @@ module tb_crd_same_window;
 
   // stage layouts: request {valid, op, index, argument}, written word {write, index, word}
   localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
-  localparam int SRC_ARG_W = 2 + RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam int SRC_ARG_W = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
   localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
   localparam int DST_WORD_W = 89;
-  localparam int SRC_WORD_W = 48;
+  localparam int SRC_WORD_W = 55;
 
   // opcodes that must meet a write of the same entry still in flight
   localparam int DST_LANE = 1;
