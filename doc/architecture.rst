@@ -1810,7 +1810,16 @@ reported as a peer mask update and put in a
 valid lanes, at one lane per cycle each. Outgoing cells are one pending bit
 per peer, picked round robin once 32 cycles have passed since that peer's
 last cell. The picked peer's four lanes are read from both lane tables in
-four cycles, and the cell is offered to rsf_spr until it takes it.
+four cycles, and the cell is offered to rsf_spr until it takes it. The
+offer names one plane, and rsf_spr loads a control cell only on a plane in
+the peer's receive mask. So when the offered plane goes down or leaves the
+peer's receive mask, we move the offer to the planes that are active and in
+that mask, or to every active plane when the mask shares none. An
+announcement moves only when its plane goes down. For example, when the link
+from plane 3 to endpoint 2 dies, endpoint 2 drops plane 3 from its receive
+mask, and a cell to endpoint 2 that was offered on plane 3 moves to planes 0
+to 2. Without the move it would wait until plane 3 came back, and every other
+control cell of this endpoint would wait behind it.
 
 The per-peer state is a small set of flops: the newest control sequence, the
 known and restarting bits, the receive mask, a 3-bit silence count, a 4-bit

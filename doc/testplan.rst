@@ -233,6 +233,11 @@ window model.
    * - A request to a lost peer during the flush of its head packet reports
        backlog 0 with ``pkt_end`` equal to ``next_seq``.
      - ``crd_flush_pkt_end``
+   * - A control cell stays offered while its peer's new receive mask drops
+       the plane it was offered on. Within 40 cycles the offer moves to the
+       planes the peer still receives on, and it is taken once rsf_spr takes
+       control cells again.
+     - ``crd_offer_mask_change``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``

@@ -160,6 +160,8 @@ module rsf_crd_msg (
   reg  [RSF_EP_W+RSF_NUM_PLANES+3-1:0] offer_d;
   wire [                 RSF_EP_W-1:0] offer_peer;
   wire [           RSF_NUM_PLANES-1:0] offer_planes;
+  wire [           RSF_NUM_PLANES-1:0] offer_peer_mask;
+  wire [           RSF_NUM_PLANES-1:0] offer_usable;
   wire [                          2:0] offer_step;
   wire [                    BodyW-1:0] body_q;
   reg  [                    BodyW-1:0] body_d;
@@ -333,6 +335,12 @@ module rsf_crd_msg (
   assign offer_planes = offer_q[3+:RSF_NUM_PLANES];
   assign offer_step = offer_q[2:0];
 
+  // Planes the offered cell may still take. An announcement keeps the plane
+  // of its round while that plane is active.
+  assign offer_peer_mask = peer_rx_mask_q[offer_peer*4+:4] & spr_plane_active;
+  assign offer_usable = (!quiet && (offer_peer_mask != {RSF_NUM_PLANES{1'b0}})) ?
+                        offer_peer_mask : spr_plane_active;
+
   always @* begin
     tx_state_d = tx_state_q;
     offer_d = offer_q;
@@ -353,9 +361,12 @@ module rsf_crd_msg (
       TxOffer: begin
         if (taken) begin
           tx_state_d = TxIdle;
-        end else if ((offer_planes & spr_plane_active) == {RSF_NUM_PLANES{1'b0}}) begin
-          // The one plane offered went down, so any active plane will do
-          offer_d[3+:RSF_NUM_PLANES] = spr_plane_active;
+        end else if ((offer_planes & offer_usable) == {RSF_NUM_PLANES{1'b0}}) begin
+          // The plane offered went down, or the peer no longer receives on
+          // it. rsf_spr never loads a control cell on a plane outside the
+          // peer's receive mask, so the offer moves to the usable planes
+          // rather than wait until the peer takes that plane back.
+          offer_d[3+:RSF_NUM_PLANES] = offer_usable;
         end
       end
       default: begin
