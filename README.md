@@ -190,9 +190,9 @@ there without failing it.
   slot instead of being dropped at its load. `top_link_credit_sweep` then
   loses no packet without a fault, but its pin model still sees one cell
   start without a link credit, and its drop total is one below the model.
-  `spr_credit_restart_sweep` still loses packets of two flows at the endpoint
-  whose plane goes down, as cells that reach their window after it has
-  skipped them (`ROB_WINDOW`). Neither is traced. Scheduled, control and
+  `spr_credit_restart_sweep` still loses packets of three flows at the
+  endpoint whose plane goes down, as cells that reach their window after it
+  has skipped them (`ROB_WINDOW`). Neither is traced. Scheduled, control and
   keepalive cells chosen for a slot whose plane restarts before the load are
   still not sent, and such a control cell is reported to rsf_crd as sent. The
   mode change hold counts from the first choice of a kept cell, not from its
@@ -203,21 +203,18 @@ there without failing it.
   `top_sched_behind_full` passes, but its credit packet is now held at the
   port, so the scheduled packet behind it is never offered and the test no
   longer judges the rule.
-- The source charges a VOQ for its next packet only once the last cell of its
-  current one has been popped, because rsf_crd learns that packet's length
-  from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
-  cells behind its charged packet holds every BE go until that update, so a
-  GC VOQ that sends alone leaves a few slots empty between its packets. A
-  mend that charges the packet behind a head while the head is sent (a walk
-  of the head's link chain in rsf_ing that reports the next length to
-  rsf_crd) passed its unit tests, but with it `top_link_kill` stalled flow
-  1>0 for good at its seed, so it is not in this release. The two top tests
-  of the tier rule (`top_gc_before_be`, `top_spr_gc_first`) hold both windows
-  until they are full and judge every choice from the cells sent, and at
-  their seeds no BE packet left ahead of a GC packet whose credit the source
-  held. They judge few choices (1 to 24 a phase), because a 64-cell window
-  covers only a few long packets, and `top_spr_gc_first` loses track of the
-  credit of two BE packets in its second phase.
+- The source charges the packet behind a head while the head is sent, but
+  only after the look-ahead walk in rsf_ing has reported that packet's
+  length, which it finds only after the head's first pop. Until then a GC
+  VOQ with cells behind its charged packet holds every BE go
+  (`crd_voq_more`), so a GC VOQ that sends short packets alone can still
+  leave a few slots empty between them. The two top tests of the tier rule
+  (`top_gc_before_be`, `top_spr_gc_first`) hold both windows until they are
+  full and judge every choice from the cells sent. At their seeds no BE
+  packet left ahead of a GC packet whose credit the source held, but they
+  judge few choices (2 to 24 a phase), because a 64-cell window covers only
+  a few long packets. `top_spr_gc_first` stays in the known failures while
+  its credit tracking is reworked.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
