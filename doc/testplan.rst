@@ -233,6 +233,11 @@ window model.
    * - A request to a lost peer during the flush of its head packet reports
        backlog 0 with ``pkt_end`` equal to ``next_seq``.
      - ``crd_flush_pkt_end``
+   * - A control cell stays offered while its peer's new receive mask drops
+       the plane it was offered on. Within 40 cycles the offer moves to the
+       planes the peer still receives on, and it is taken once rsf_spr takes
+       control cells again.
+     - ``crd_offer_mask_change``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``
@@ -243,6 +248,11 @@ window model.
    * - The VOQ updates of a head being flushed show no head and leave its
        cells out.
      - ``ing_flush_pkt_end``
+   * - The VOQ updates of a head being sent report the length of the packet
+       behind it before the head's last pop, a go given meanwhile makes that
+       packet busy from the head's EOP pop, and a packet appended behind a
+       head in progress is reported too.
+     - ``ing_next_len``
    * - ``CTRL.ENABLE`` is cleared with a packet half sent and the next one
        charged. The rest of the started packet and the charged one are
        flushed and counted, and the packets behind them are sent after the
@@ -413,6 +423,12 @@ expected values computed in the testbench.
        only a full hold apart.
      - ``spr_restart_ctrl``, ``spr_restart_sched``,
        ``spr_restart_keepalive``, ``spr_restart_mode_hold``
+   * - The go picker alone, with one GC and one BE VOQ that each hold twelve
+       packets of 9 to 32 cells and all the credit they need. Every GC
+       packet is charged while the one before it is sent, no slot is left
+       empty between GC packets, and every GC packet leaves before the first
+       BE packet.
+     - ``spr_gc_next``
 
 Traffic and throughput
 ======================
