@@ -435,8 +435,12 @@ Traffic and throughput
        not leave while the source was known to hold credit for the next GC
        packet. The source is known to hold the limit that charged the last
        packet of that class and every limit that left the plane 72 cycles
-       before the latest credit so far.
-       The run prints the order in which the classes left.
+       before the latest credit so far. A window can still hold up to 64
+       cells of credit from the case before, so the first packets may leave
+       during the hold. We therefore count cells from the next sequence
+       number the links carried and judge every packet from the first one
+       queued, and a GC packet competes only once it has been queued for 16
+       cycles. The run prints the order in which the classes left.
      - ``top_spr_gc_first``
    * - Packets shorter than 64 bytes, longer than 2,048 bytes, with a bad
        ``tkeep`` or with an invalid destination are dropped whole and counted
