@@ -147,6 +147,7 @@ module tb_top_gc_before_be;
     longint earliest = -1;
     longint start;
     longint released;
+    int held;
 
     // The destination's control cells are held back while the queues fill, best effort first
     tb_top.h.hold_ctrl(DEST, SOURCE);
@@ -175,10 +176,10 @@ module tb_top_gc_before_be;
            tb_top.h.cycle - start < tb_top.h.cfg.refresh + 512)
       tb_top.h.wait_cycles(16);
     released = tb_top.h.cycle;
+    held = held_credit(gc_mask | be_mask);
     tb_top.h.release_ctrl(DEST, SOURCE);
     $display("%s: %0d packets queued, control cells released at cycle %0d with %0d cells of credit or more per class",
-             name, PACKETS * ($countones(gc_mask) + $countones(be_mask)), released,
-             held_credit(gc_mask | be_mask));
+             name, PACKETS * ($countones(gc_mask) + $countones(be_mask)), released, held);
 
     tb_top.h.wait_quiescent(100_000, 0);
     recording = 0;
