@@ -72,6 +72,21 @@ class rsf_plane_model;
   int grant_real[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
   longint grant_rewrites;
 
+  // Link credit count of each endpoint's transmitter on this plane, as the pins show it, checked
+  // at every beat 0 while tx_watch[ep] is set. The endpoint clears its count when it takes the
+  // plane down after ep_ka_timeout[ep] cycles of receive silence. We only know that cycle to within
+  // down_slack cycles, so one copy is cleared early and one late, and a start is wrong only when
+  // both copies are empty.
+  bit tx_watch[TB_NUM_EP];
+  int ep_ka_timeout[TB_NUM_EP];
+  int down_slack = 2;
+  int tx_early[TB_NUM_EP];
+  int tx_late[TB_NUM_EP];
+  longint rx_last[TB_NUM_EP];
+  longint tx_downs[TB_NUM_EP];
+  longint tx_starts[TB_NUM_EP];
+  longint tx_bad_starts[TB_NUM_EP];
+
   // Beat-0 cycle and header of every cell from each endpoint, kept while log_headers is set
   bit log_headers;
   longint in_times[TB_NUM_EP][$];
@@ -111,6 +126,7 @@ class rsf_plane_model;
       link_to_ep[e]   = 1;
       link_from_ep[e] = 1;
     end
+    for (int e = 0; e < TB_NUM_EP; e++) ep_ka_timeout[e] = RSF_DEF_KA_TIMEOUT;
     foreach (backlog_report[s, d, c]) begin
       backlog_report[s][d][c] = -1;
       grant_freeze[s][d][c] = -1;
@@ -189,8 +205,47 @@ class rsf_plane_model;
     in_silent[ep]  = 0;
   endfunction
 
+  // Starts the count full, as after the two credits of an enable
+  function void watch_tx(int ep, longint now);
+    tx_watch[ep] = 1;
+    tx_early[ep] = RSF_RX_BUF_CELLS;
+    tx_late[ep]  = RSF_RX_BUF_CELLS;
+    rx_last[ep]  = now;
+  endfunction
+
+  // Runs before the pins of the cycle before are cleared: a credit pulse or receive beat driven
+  // then reaches the endpoint in this cycle, and a beat 0 seen now was on the wire in it
+  function void check_tx_credit(int ep, longint now);
+    longint silent;
+    if (!tx_watch[ep] || ep_in_reset[ep]) return;
+    if (pin_rx_valid[ep]) rx_last[ep] = now;
+    silent = now - rx_last[ep];
+
+    if (silent == ep_ka_timeout[ep] - down_slack) tx_early[ep] = 0;
+    if (pin_tx_credit[ep] && tx_early[ep] < RSF_RX_BUF_CELLS) tx_early[ep]++;
+    if (pin_tx_credit[ep] && tx_late[ep] < RSF_RX_BUF_CELLS) tx_late[ep]++;
+    if (silent == ep_ka_timeout[ep] + down_slack) begin
+      tx_late[ep] = 0;
+      tx_downs[ep]++;
+    end
+
+    if (pin_tx_valid[ep] && in_beat[ep] == 0) begin
+      tx_starts[ep]++;
+      if (tx_early[ep] == 0 && tx_late[ep] == 0) begin
+        tx_bad_starts[ep]++;
+        if (tx_bad_starts[ep] <= 5)
+          sb.error($sformatf(
+                   "plane %0d: ep%0d started a cell in cycle %0d with its link credit count at zero (receive side silent %0d cycles, KA_TIMEOUT %0d)",
+                   index, ep, now, silent, ep_ka_timeout[ep]));
+      end
+      if (tx_early[ep] > 0) tx_early[ep]--;
+      if (tx_late[ep] > 0) tx_late[ep]--;
+    end
+  endfunction
+
   function void step(longint now);
     for (int e = 0; e < TB_NUM_EP; e++) begin
+      check_tx_credit(e, now);
       pin_tx_credit[e] = 0;
       pin_rx_valid[e]  = 0;
       pin_rx_data[e]   = 0;
