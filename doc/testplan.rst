@@ -538,6 +538,25 @@ Planes
        within 2 cycles from the pins, a start counts as wrong only when the
        count is zero at both ends of that range.
      - ``top_link_credit_sweep``
+   * - The same silence on plane 1 toward endpoint 2, placed so that the
+       endpoint takes the plane down once at each of the 18 phases of its
+       slot grid (``KA_TIMEOUT`` from 1,024 to 1,041, chosen from the last
+       received beat). Meanwhile endpoint 2 sends scheduled cells to
+       endpoint 0 in every other slot of plane 1 and every eighth slot of
+       the others, and exchanges credit packets with endpoints 1 and 3. Every
+       host leaves 60% of its beats idle. Plane 1 takes 20 to 30 cycles and
+       the others 80 to 100, so the cells endpoint 2 started on plane 1
+       arrive before the control cells that take the plane out of its masks.
+       Each silence starts while the plane is receiving. The plane model
+       keeps the endpoint's link credit count from the pins, cleared at the
+       down, and sees no cell start without a credit. The scheduled and
+       control sequence numbers and the keepalive counts that endpoint 2
+       sends never skip. From the down until four of its keepalives have come
+       back in a row, only keepalives start on plane 1, and the plane is not
+       up before then. Every scheduled cell leaves at
+       stamp plus D or is counted, and after the sweep every credit packet
+       is delivered and the credit held at quiescence fits the window.
+     - ``top_restart_phase_cells``
 
 Recovery and restarts
 ---------------------

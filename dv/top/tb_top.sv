@@ -66,6 +66,7 @@ module tb_top;
   tb_top_sched_stamp_wrap u_top_sched_stamp_wrap ();
   tb_top_sched_behind_full u_top_sched_behind_full ();
   tb_top_sched_late_count u_top_sched_late_count ();
+  tb_top_restart_phase_cells u_top_restart_phase_cells ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -131,6 +132,7 @@ module tb_top;
     known |= (chosen == "top_sched_stamp_wrap");
     known |= (chosen == "top_sched_behind_full");
     known |= (chosen == "top_sched_late_count");
+    known |= (chosen == "top_restart_phase_cells");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
