@@ -265,8 +265,11 @@ module rsf_ing_rx (
   assign flush = first ? (beat_lost & !sched) : pkt_q[PktFlush];
   // A packet whose last beat is in the skid register with its first one is a
   // runt, so we never store it. A refusal would keep it whole in the skid and
-  // block every packet behind it.
-  assign short_packet = first & (beat_tlast | spare_tlast);
+  // block every packet behind it. A last beat being pushed while the first one
+  // waits at the head counts too. Waiting for it to reach the spare slot would
+  // drop tready for a cycle on the packet behind the runt. The port tlast only
+  // feeds fire here, never tready.
+  assign short_packet = first & (beat_tlast | spare_tlast | (push & s_axis_tlast));
   assign want_store = cell_start & !giant & !discard_before & !flush & !short_packet;
 
   // Free list room. We keep one free cell back so that a stored cell can
