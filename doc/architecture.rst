@@ -255,8 +255,11 @@ A credit cell that has no room must wait at the port, never whole in the
 skid register, because a scheduled packet behind it would then wait too. We
 check the first cell of a packet at the head of the skid register, since its
 first beat selects the VOQ. At most two of its beats are taken by then, and a
-packet whose last beat is among them is a runt, which is never stored. Every
-later cell is checked before its first beat is taken, from a flop that holds
+packet whose last beat is among them is a runt, which is never stored. A first
+beat that waits at the head for room leaves it in the cycle the runt's last
+beat is pushed. If we waited for the last beat to reach the spare slot, the
+full slot would drop ``tready`` for a cycle on the packet behind the runt.
+Every later cell is checked before its first beat is taken, from a flop that holds
 the room for the next cell of the active packet (free cells and ``VOQ_CAP``,
 as at the head) one cycle ahead. The flop needs no margin, because no other
 cell can start at the head between the last cell start of that packet and the

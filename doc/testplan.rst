@@ -255,6 +255,11 @@ window model.
        refuses is followed by a 64-byte scheduled packet, which must be
        taken within 16 cycles.
      - ``ing_sched_behind_full``
+   * - With 2,046 cells queued, runts of 16 and 32 bytes and 64-byte
+       scheduled packets are offered back to back. Every beat is taken in the
+       cycle it is offered, and a 48-byte credit packet is then held at its
+       third beat.
+     - ``ing_runt_then_sched``
    * - A flow that loses its sync in the middle of a packet finishes the
        packet under the old epoch. No cell of the next session is accepted
        under the old sync.
