@@ -208,14 +208,6 @@ there without failing it.
   mode change hold counts from the first choice of a kept cell, not from its
   resend. The kept payload adds 512 flip-flops without parity, listed as data
   path in `doc/register_audit.rst`.
-- The port holds a credit cell that has no room before its first beat, so a
-  scheduled packet no longer waits behind it (`ing_sched_behind_full`).
-  `top_sched_behind_full` fills the cell buffer to 2,046 cells and offers a
-  scheduled packet alone, then one behind a 32-byte credit packet that
-  ingress must take whole as a runt. The packet behind the runt waits one
-  cycle for `s_axis_tready` on its first beat at seeds 177, 1 and 2, which
-  Ingress does not allow, so the test is listed in `dv/known_failures.list`.
-  The case is not traced.
 - The source charges a VOQ for its next packet only once the last cell of its
   current one has been popped, because rsf_crd learns that packet's length
   from the VOQ update of that pop. To keep GC ahead of BE, a GC VOQ with
