@@ -215,14 +215,6 @@ there without failing it.
   that would tell the two apart. `top_link_credit_sweep` met this once at
   seed 175 (packets 46 and 47 of flow 3>2 c2), and the reference model now
   expects it.
-- The port holds a credit cell that has no room before its first beat, so a
-  scheduled packet no longer waits behind it (`ing_sched_behind_full`).
-  `top_sched_behind_full` fills the cell buffer to 2,046 cells and offers a
-  scheduled packet alone, then one behind a 32-byte credit packet that
-  ingress must take whole as a runt. The packet behind the runt waits one
-  cycle for `s_axis_tready` on its first beat at seeds 177, 1 and 2, which
-  Ingress does not allow, so the test is listed in `dv/known_failures.list`.
-  The case is not traced.
 - The source charges the packet behind a head while the head is sent, but
   only after the look-ahead walk in rsf_ing has reported that packet's
   length, which it finds only after the head's first pop. Until then a GC
