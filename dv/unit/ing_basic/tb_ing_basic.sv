@@ -4,7 +4,6 @@ module tb_ing_basic;
 
   localparam int VOQS = 64;
   localparam int PACKETS = 400;
-  localparam int GO_LAT = 4;
   localparam int POP_LAT = 3;
   localparam int UPD_LAT = 2;
   localparam int DROP_REASONS = 8;
@@ -28,6 +27,7 @@ module tb_ing_basic;
   } cell_t;
 
   `include "ing_dut.svh"
+  `include "ing_host.svh"
 
   // Negedge count, the time base of the driver and the checkers
   longint  tick = 0;
@@ -73,7 +73,7 @@ module tb_ing_basic;
   endfunction
 
   // Host port
-  task automatic send_packet(int dest, int class_index, int bytes);
+  task automatic send_and_expect(int dest, int class_index, int bytes);
     packet_t packet;
     bit [7:0] payload[];
     int beats = (bytes + 15) / 16;
@@ -89,16 +89,11 @@ module tb_ing_basic;
       packet.cells.push_back(data);
     end
     for (int beat = 0; beat < beats; beat++) begin
-      int left = bytes - beat * 16;
+      logic [127:0] word = '0;
+      for (int offset = 0; offset < 16 && beat * 16 + offset < bytes; offset++)
+      word[offset*8+:8] = payload[beat*16+offset];
       @(negedge clk);
-      s_axis_tvalid = 1;
-      s_axis_tdest  = 4'(dest);
-      s_axis_tuser  = 2'(class_index);
-      s_axis_tlast  = beat == beats - 1;
-      s_axis_tkeep  = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
-      s_axis_tdata  = '0;
-      for (int offset = 0; offset < 16 && offset < left; offset++)
-      s_axis_tdata[offset*8+:8] = payload[beat*16+offset];
+      drive_beat(dest, class_index, bytes, beat, word);
       #1;
       while (!s_axis_tready) begin
         @(negedge clk);
@@ -119,9 +114,7 @@ module tb_ing_basic;
 
   initial begin
     reset_inputs();
-    repeat (5) @(negedge clk);
-    rst_n = 1;
-    repeat (2100) @(negedge clk);
+    release_reset();
     for (int index = 0; index < PACKETS; index++) begin
       automatic int pick = $urandom_range(99);
       automatic int dest = $urandom_range(1, 3);
@@ -130,7 +123,7 @@ module tb_ing_basic;
       else if (pick < 10) bytes = $urandom_range(2049, 2200);
       else if (pick < 16) dest = ($urandom_range(1) != 0) ? 0 : $urandom_range(4, 15);
       else if (pick < 50) bytes = $urandom_range(64, 200);
-      send_packet(dest, $urandom_range(3), bytes);
+      send_and_expect(dest, $urandom_range(3), bytes);
     end
     host_done = 1;
   end
@@ -139,17 +132,7 @@ module tb_ing_basic;
   task automatic serve(int voq);
     packet_t packet = visible[voq][0];
     in_service[voq] = 1;
-    @(negedge clk);
-    spr_go_valid = 1;
-    spr_go_voq   = 6'(voq);
-    @(negedge clk);
-    spr_go_valid = 0;
-    repeat (GO_LAT - 1) @(negedge clk);
-    crd_go_done = 1;
-    crd_go_ok   = 1;
-    @(negedge clk);
-    crd_go_done = 0;
-    crd_go_ok   = 0;
+    give_go(voq);
     foreach (packet.cells[index]) begin
       cell_t entry;
       @(negedge clk);

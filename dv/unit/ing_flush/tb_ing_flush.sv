@@ -4,13 +4,13 @@
 //   ing_disable_mid_packet   ENABLE clears with one packet half popped and one charged
 module tb_ing_flush;
 
-  localparam int GO_LAT = 4;
   localparam int POP_LAT = 3;
   localparam int UPD_LAT = 2;
   localparam int FLUSH = 7;
   localparam int PEER = 1;
 
   `include "ing_dut.svh"
+  `include "ing_host.svh"
 
   string  test_name;
   int     flushed = 0;
@@ -48,50 +48,8 @@ module tb_ing_flush;
     end
   end
 
-  task automatic send_packet(int dest, int class_index, int bytes);
-    int beats = (bytes + 15) / 16;
-    for (int beat = 0; beat < beats; beat++) begin
-      int left = bytes - beat * 16;
-      @(negedge clk);
-      s_axis_tvalid = 1;
-      s_axis_tdest  = 4'(dest);
-      s_axis_tuser  = 2'(class_index);
-      s_axis_tlast  = beat == beats - 1;
-      s_axis_tkeep  = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
-      s_axis_tdata  = {4{32'(beat)}};
-      #1;
-      while (!s_axis_tready) begin
-        @(negedge clk);
-        #1;
-      end
-    end
-    @(negedge clk);
-    s_axis_tvalid = 0;
-  endtask
-
-  // A go for the head of a VOQ, answered ok
-  task automatic give_go(int voq);
-    @(negedge clk);
-    spr_go_valid = 1;
-    spr_go_voq   = 6'(voq);
-    @(negedge clk);
-    spr_go_valid = 0;
-    repeat (GO_LAT - 1) @(negedge clk);
-    crd_go_done = 1;
-    crd_go_ok   = 1;
-    @(negedge clk);
-    crd_go_done = 0;
-    crd_go_ok   = 0;
-  endtask
-
   task automatic pop(int voq);
-    @(negedge clk);
-    spr_pop_valid = 1;
-    spr_pop_voq   = 6'(voq);
-    spr_pop_tag   = 2'($urandom);
-    @(negedge clk);
-    spr_pop_valid = 0;
-    repeat (3) @(negedge clk);
+    pop_cell(voq, 2'($urandom), 3);
   endtask
 
   // Serves the VOQ packet by packet, as rsf_spr does after each go, until it
@@ -127,7 +85,7 @@ module tb_ing_flush;
   task automatic loss_ends();
     localparam int Voq = PEER * 4;
     int popped;
-    for (int k = 0; k < 3; k++) send_packet(PEER, 0, 640);
+    for (int k = 0; k < 3; k++) send_packet(PEER, 0, 640, .numbered(1));
     wait_packets(3);
     crd_peer_lost[PEER] = 1;
     while (flushed < 4) @(negedge clk);
@@ -148,7 +106,7 @@ module tb_ing_flush;
   // updates must not name it as a head packet: backlog 0, head length 0.
   task automatic pkt_end();
     localparam int Voq = PEER * 4 + 1;
-    send_packet(PEER, 1, 256);
+    send_packet(PEER, 1, 256, .numbered(1));
     wait_packets(1);
     upd_count[Voq] = 0;
     crd_peer_lost[PEER] = 1;
@@ -167,8 +125,8 @@ module tb_ing_flush;
     localparam int VoqA = PEER * 4;
     localparam int VoqB = 2 * 4 + 1;
     int popped;
-    for (int k = 0; k < 3; k++) send_packet(PEER, 0, 384);
-    for (int k = 0; k < 2; k++) send_packet(2, 1, 192);
+    for (int k = 0; k < 3; k++) send_packet(PEER, 0, 384, .numbered(1));
+    for (int k = 0; k < 2; k++) send_packet(2, 1, 192, .numbered(1));
     wait_packets(5);
     serving = 1;
     give_go(VoqA);
@@ -200,9 +158,7 @@ module tb_ing_flush;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=<name> given");
     reset_inputs();
-    repeat (5) @(negedge clk);
-    rst_n = 1;
-    repeat (2100) @(negedge clk);
+    release_reset();
     case (test_name)
       "ing_flush_loss_ends": loss_ends();
       "ing_flush_pkt_end": pkt_end();

@@ -6,6 +6,7 @@ module tb_ing_runt_then_sched;
   localparam int PACKETS = 7;
 
   `include "ing_dut.svh"
+  `include "ing_host.svh"
   `include "rsf_drop.vh"
 
   // back-to-back train, one packet a row
@@ -24,41 +25,6 @@ module tb_ing_runt_then_sched;
     if (rst_n && ing_drop_evt[RSF_DROP_ING_SCHED_CAP]) sched_cap_drops++;
   end
 
-  task automatic drive_beat(int dest, int class_index, int bytes, int beat, int beats);
-    int left = bytes - beat * 16;
-    s_axis_tvalid = 1;
-    s_axis_tdest  = 4'(dest);
-    s_axis_tuser  = 2'(class_index);
-    s_axis_tlast  = beat == beats - 1;
-    s_axis_tkeep  = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
-    s_axis_tdata  = {4{$urandom}};
-  endtask
-
-  // Offers one packet and returns the index of the first beat that waited more than limit
-  // cycles, or -1 when it is taken whole.
-  task automatic send_packet(int dest, int class_index, int bytes, int limit, output int held);
-    int beats = (bytes + 15) / 16;
-    int waited;
-    held = -1;
-    for (int beat = 0; beat < beats; beat++) begin
-      @(negedge clk);
-      drive_beat(dest, class_index, bytes, beat, beats);
-      #1;
-      waited = 0;
-      while (!s_axis_tready) begin
-        if (waited == limit) begin
-          held = beat;
-          return;
-        end
-        @(negedge clk);
-        #1;
-        waited++;
-      end
-    end
-    @(negedge clk);
-    s_axis_tvalid = 0;
-  endtask
-
   // Every beat of the train must be taken in the cycle it is first offered
   task automatic send_train();
     for (int packet = 0; packet < PACKETS; packet++) begin
@@ -69,7 +35,8 @@ module tb_ing_runt_then_sched;
           s_axis_tvalid = 0;
         end
         @(negedge clk);
-        drive_beat(train_dest[packet], train_class[packet], train_bytes[packet], beat, beats);
+        drive_beat(train_dest[packet], train_class[packet], train_bytes[packet], beat,
+                   {4{$urandom}});
         #1;
         if (!s_axis_tready)
           fail($sformatf("beat %0d of train packet %0d (%0d bytes, class %0d) waits for tready",
@@ -85,10 +52,6 @@ module tb_ing_runt_then_sched;
     s_axis_tvalid = 0;
   endtask
 
-  task automatic settle();
-    repeat (20) @(negedge clk);
-  endtask
-
   initial begin
     int held;
     int free_before;
@@ -97,22 +60,11 @@ module tb_ing_runt_then_sched;
     reset_inputs();
     csr_voq_cap = 12'd4095;
     csr_class_mode = 8'(2) << (2 * SCHED_CLASS);
-    repeat (5) @(negedge clk);
-    rst_n = 1;
-    repeat (2100) @(negedge clk);
+    release_reset();
 
     // Fill until two cells are free, with no go and no pop. Then the free margin leaves no
     // room for any further cell.
-    while (dut.free_cells > 40) begin
-      send_packet(1, CREDIT_CLASS, 2048, 1000, held);
-      if (held >= 0) fail("credit packet held with room in the buffer");
-      settle();
-    end
-    while (dut.free_cells > 2) begin
-      send_packet(2, CREDIT_CLASS, 64, 1000, held);
-      if (held >= 0) fail("credit packet held with room in the buffer");
-      settle();
-    end
+    fill_buffer(2);
     free_before = dut.free_cells;
     $display("buffer filled, %0d cells free at cycle %0d", free_before, cycle);
     if (free_before != 2) fail($sformatf("fill ended with %0d free cells, not 2", free_before));
@@ -121,7 +73,7 @@ module tb_ing_runt_then_sched;
     runt_drops = 0;
     sched_cap_drops = 0;
     send_train();
-    settle();
+    repeat (20) @(negedge clk);
     expect_runts = 0;
     expect_sched = 0;
     for (int packet = 0; packet < PACKETS; packet++) begin
@@ -137,7 +89,7 @@ module tb_ing_runt_then_sched;
     if (dut.free_cells != free_before) fail("a cell of the train was stored");
 
     // A 48-byte credit packet is no runt, so its first cell is held after two beats
-    send_packet(3, CREDIT_CLASS, 48, 200, held);
+    offer_packet(3, CREDIT_CLASS, 48, 200, held);
     $display("48-byte credit packet held at beat %0d", held);
     if (held != 2)
       fail($sformatf("48-byte credit packet held at beat %0d, not after its first two", held));

@@ -7,10 +7,10 @@ module tb_ing_sched_behind_full;
   localparam int HOLD_LIMIT = 16;
 
   `include "ing_dut.svh"
+  `include "ing_host.svh"
 
   int sched_wait = 0;
   int sched_wait_max = 0;
-  int held_beat = -1;
 
   // A scheduled beat may wait a few cycles for the assembly buffers, never longer
   always @(negedge clk) begin
@@ -23,78 +23,31 @@ module tb_ing_sched_behind_full;
     end else sched_wait = 0;
   end
 
-  // Offers one packet. It returns early, with the packet not taken whole, if a beat waits
-  // longer than limit cycles.
-  task automatic send_packet(int dest, int class_index, int bytes, int limit, output bit taken);
-    int beats = (bytes + 15) / 16;
-    int waited;
-    taken = 1;
-    for (int beat = 0; beat < beats; beat++) begin
-      int left = bytes - beat * 16;
-      @(negedge clk);
-      s_axis_tvalid = 1;
-      s_axis_tdest  = 4'(dest);
-      s_axis_tuser  = 2'(class_index);
-      s_axis_tlast  = beat == beats - 1;
-      s_axis_tkeep  = left >= 16 ? 16'hFFFF : 16'((1 << left) - 1);
-      s_axis_tdata  = {4{$urandom}};
-      #1;
-      waited = 0;
-      while (!s_axis_tready) begin
-        if (waited == limit) begin
-          taken = 0;
-          held_beat = beat;
-          return;
-        end
-        @(negedge clk);
-        #1;
-        waited++;
-      end
-    end
-    @(negedge clk);
-    s_axis_tvalid = 0;
-  endtask
-
-  task automatic settle();
-    repeat (20) @(negedge clk);
-  endtask
-
   initial begin
-    bit taken;
+    int held;
     int free_before;
     reset_inputs();
     csr_voq_cap = 12'd4095;
     csr_class_mode = 8'(2) << (2 * SCHED_CLASS);
-    repeat (5) @(negedge clk);
-    rst_n = 1;
-    repeat (2100) @(negedge clk);
+    release_reset();
 
     // fill the buffer with credit packets until three cells are free, with no go and no pop
-    while (dut.free_cells > 40) begin
-      send_packet(1, CREDIT_CLASS, 2048, 1000, taken);
-      if (!taken) fail("credit packet held with room in the buffer");
-      settle();
-    end
-    while (dut.free_cells > 3) begin
-      send_packet(2, CREDIT_CLASS, 64, 1000, taken);
-      if (!taken) fail("credit packet held with room in the buffer");
-      settle();
-    end
+    fill_buffer(3);
     free_before = dut.free_cells;
     $display("buffer filled, %0d cells free at cycle %0d", free_before, cycle);
 
     // The first cell is stored and the second, of 32 bytes, has no room. Its beats must stay
     // at the port, so the scheduled packet is not stuck behind them.
-    send_packet(3, CREDIT_CLASS, 96, 200, taken);
+    offer_packet(3, CREDIT_CLASS, 96, 200, held);
     $display("96-byte credit packet %0s at cycle %0d, %0d cells free",
-             taken ? "taken whole" : "held at the port", cycle, dut.free_cells);
-    if (taken) begin
-      send_packet(1, SCHED_CLASS, 64, 5000, taken);
-      if (!taken) fail("scheduled packet behind the held credit cell never taken");
+             held < 0 ? "taken whole" : "held at the port", cycle, dut.free_cells);
+    if (held < 0) begin
+      offer_packet(1, SCHED_CLASS, 64, 5000, held);
+      if (held >= 0) fail("scheduled packet behind the held credit cell never taken");
     end else begin
-      if (held_beat != 4)
+      if (held != 4)
         fail($sformatf("credit packet held at beat %0d, not at the first beat of its second cell",
-                       held_beat));
+                       held));
       if (dut.free_cells != free_before - 1) fail("first cell of the held credit packet not stored");
     end
     repeat (100) @(negedge clk);
