@@ -5,6 +5,7 @@ module tb_cal_armed_tolerance;
   localparam int SLOT_CYCLES = 18;
 
   `include "cal_dut.svh"
+  `include "unit_end.svh"
 
   longint        next_pulse = -1;
   int            pulse_hold = 0;
@@ -125,14 +126,9 @@ module tb_cal_armed_tolerance;
     foreach (shifts[index])
     armed_pulse(shifts[index], 48'h0000_0200_0000 + 48'(index) * 48'h10_0000);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(400000);
 
 endmodule

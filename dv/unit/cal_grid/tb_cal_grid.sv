@@ -11,6 +11,7 @@ module tb_cal_grid;
   localparam int REALIGN_LEAD = 5;
 
   `include "cal_dut.svh"
+  `include "unit_end.svh"
 
   bit     [ 6:0] bank_data          [2][4][SLOTS];
   bit            checking = 0;
@@ -216,14 +217,9 @@ module tb_cal_grid;
     if (entry_checks < 30000) fail("too few entry checks");
     if (realign_checks != 3)
       fail($sformatf("%0d boundaries after a moving pulse, expected 3", realign_checks));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(400000);
 
 endmodule

@@ -6,11 +6,8 @@ module tb_crd_flush_pkt_end;
   localparam int VOQ = 0;
   localparam int PKT_LEN = 4;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   crd_env env;
   int mark = 0;
@@ -78,9 +75,6 @@ module tb_crd_flush_pkt_end;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

@@ -21,11 +21,8 @@ module tb_crd_free_scan;
   localparam int OLD_START = 700;
   localparam int NEW_START = 3000;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   crd_env env;
   int idle_epoch[RSF_NUM_WIN];
@@ -219,9 +216,6 @@ module tb_crd_free_scan;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

@@ -10,11 +10,8 @@ module tb_crd_idle_reclaim;
   localparam int IDLE_HOLD = RSF_GRANT_UNIT - 1;
   localparam int NUM_HELD = 3;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   crd_env env;
   int held_win[NUM_HELD] = '{0, 5, 10};
@@ -212,9 +209,6 @@ module tb_crd_idle_reclaim;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

@@ -5,11 +5,8 @@ module tb_crd_offer_mask_change;
   localparam int PEER = 0;
   localparam int MOVE_CYCLES = 40;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   crd_env env;
   crd_msg m;
@@ -67,9 +64,6 @@ module tb_crd_offer_mask_change;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

@@ -11,11 +11,8 @@ module tb_crd_peer_lost;
   localparam int PKT_LEN = 8;
   localparam int NUM_LIVE = 2;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   crd_env env;
   int live[NUM_LIVE] = '{1, 2};
@@ -192,9 +189,6 @@ module tb_crd_peer_lost;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

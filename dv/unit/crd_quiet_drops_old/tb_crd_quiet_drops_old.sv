@@ -11,11 +11,8 @@ module tb_crd_quiet_drops_old;
   localparam int STRAY_EPOCH = 6;
   localparam int PROCESS = 40;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   crd_env env;
   int prior_errors;
@@ -263,9 +260,6 @@ module tb_crd_quiet_drops_old;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

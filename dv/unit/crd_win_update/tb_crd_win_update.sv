@@ -7,11 +7,8 @@ module tb_crd_win_update;
   // normal cells from a peer are dropped for up to 9/16 of QUIET after its announcement
   localparam int HOLD_OFF = 700;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  crd_if bus (.clk(clk));
-  crd_harness harness (.bus(bus));
+  `include "crd_bench.svh"
+  `include "unit_end.svh"
 
   // kinds of owed update
   localparam int EXACT = 0;
@@ -449,9 +446,6 @@ module tb_crd_win_update;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

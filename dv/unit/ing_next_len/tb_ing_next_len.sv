@@ -7,6 +7,7 @@ module tb_ing_next_len;
   localparam int LATE_VOQ = 9;
 
   `include "ing_dut.svh"
+  `include "unit_end.svh"
   `include "ing_host.svh"
 
   // Length behind the head as last reported per VOQ, and the pops of each VOQ so far
@@ -86,14 +87,9 @@ module tb_ing_next_len;
 
     repeat (50) @(negedge clk);
     if (ing_voq_nonempty != '0) fail($sformatf("VOQs left non-empty: %h", ing_voq_nonempty));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 100000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(100000);
 
 endmodule

@@ -6,6 +6,7 @@ module tb_ing_runt_then_sched;
   localparam int PACKETS = 7;
 
   `include "ing_dut.svh"
+  `include "unit_end.svh"
   `include "ing_host.svh"
   `include "rsf_drop.vh"
 
@@ -95,14 +96,9 @@ module tb_ing_runt_then_sched;
       fail($sformatf("48-byte credit packet held at beat %0d, not after its first two", held));
     repeat (100) @(negedge clk);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(400000);
 
 endmodule

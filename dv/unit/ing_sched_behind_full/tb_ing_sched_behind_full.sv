@@ -7,6 +7,7 @@ module tb_ing_sched_behind_full;
   localparam int HOLD_LIMIT = 16;
 
   `include "ing_dut.svh"
+  `include "unit_end.svh"
   `include "ing_host.svh"
 
   int sched_wait = 0;
@@ -53,14 +54,9 @@ module tb_ing_sched_behind_full;
     repeat (100) @(negedge clk);
     $display("longest wait of a scheduled beat %0d cycles", sched_wait_max);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(400000);
 
 endmodule

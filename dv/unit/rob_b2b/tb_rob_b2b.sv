@@ -10,6 +10,8 @@ module tb_rob_b2b;
 
   rob_env env;
 
+  `include "unit_end.svh"
+
   // Requests that find the same window one, two or three stages ahead, per kind
   int ahead[3][8];
   int copy_ahead;
@@ -63,9 +65,6 @@ module tb_rob_b2b;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

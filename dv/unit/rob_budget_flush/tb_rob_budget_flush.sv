@@ -10,6 +10,8 @@ module tb_rob_budget_flush;
 
   rob_env env;
 
+  `include "unit_end.svh"
+
   // Eight places in the descriptor queue, one of them kept spare
   localparam int DescBudget = 7;
   localparam int GapWindows = 56;
@@ -170,9 +172,6 @@ module tb_rob_budget_flush;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule

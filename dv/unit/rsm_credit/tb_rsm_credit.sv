@@ -23,6 +23,7 @@ module tb_rsm_credit;
   } desc_t;
 
   `include "rsm_dut.svh"
+  `include "unit_end.svh"
 
   // resequencing memory, a bad word stays bad until it is written again
   bit     [511:0] memory              [   CELLS];
@@ -357,14 +358,9 @@ module tb_rsm_credit;
       credit_sequence();
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(400000);
 
 endmodule

@@ -49,6 +49,7 @@ module tb_rsm_release_size;
   } desc_t;
 
   `include "rsm_dut.svh"
+  `include "unit_end.svh"
 
   `include "rsm_memory.svh"
 
@@ -338,14 +339,9 @@ module tb_rsm_release_size;
     if (full_packets < 100 || expect_drops[TOO_LONG_BIT] < 100 || expect_drops[LENGTH_BIT] < 100)
       fail("too few packets at or past the size limit");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    end_test(errors);
   end
 
-  initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(400000);
 
 endmodule
