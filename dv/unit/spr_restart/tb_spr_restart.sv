@@ -364,13 +364,16 @@ module tb_spr_restart;
 
   // One trial: the link is cut, and its silence restarts it after the
   // timeout of the trial, which moves the restart across the slot grid.
-  // The plane comes back with the bring-up keepalive period.
-  task automatic cut_link(int trial, int period, bit restore);
+  // The plane comes back with the bring-up keepalive period. With
+  // stay_on_refusal set, the link stays cut once a credit cell has been
+  // refused at its load.
+  task automatic cut_link(int trial, int period, bit stay_on_refusal = 1'b0);
     csr_ka_timeout = 16'(TimeoutBase + trial);
     cut = 1'b1;
     wait_up(1'b0);
-    if (!restore) return;
-    cycles(40);
+    cycles(10);
+    if (stay_on_refusal && credit_refused != 0) return;
+    cycles(30);
     csr_ka_period = BringupPeriod;
     cut = 1'b0;
     wait_up(1'b1);
@@ -385,7 +388,7 @@ module tb_spr_restart;
     logic [11:0] seq_next = '0;
     csr_ka_period = 16'hFFFF;
     ctl_on = 1'b1;
-    for (int trial = 0; trial < Trials; trial++) cut_link(trial, 16'hFFFF, 1'b1);
+    for (int trial = 0; trial < Trials; trial++) cut_link(trial, 16'hFFFF);
     ctl_on = 1'b0;
     cycles(200);
     foreach (wire_cells[i]) begin
@@ -424,7 +427,7 @@ module tb_spr_restart;
     voq_nonempty[Voq] = 1'b1;
     wait_phase(5);
     sched_on = 1'b1;
-    for (int trial = 0; trial < Trials; trial++) cut_link(trial, BringupPeriod, 1'b1);
+    for (int trial = 0; trial < Trials; trial++) cut_link(trial, BringupPeriod);
     wait_phase(5);
     sched_on  = 1'b0;
     cal_entry = '0;
@@ -446,7 +449,7 @@ module tb_spr_restart;
   // slot of the plane, one slot before it would be due again after a send
   task automatic run_keepalive();
     longint last_count = -1;
-    for (int trial = 0; trial < Trials; trial++) cut_link(trial, BringupPeriod, 1'b1);
+    for (int trial = 0; trial < Trials; trial++) cut_link(trial, BringupPeriod);
     cycles(100);
     foreach (ka_refused_at[r]) begin
       bit found = 0;
@@ -484,18 +487,8 @@ module tb_spr_restart;
     logic   [1:0] last_kind = KindCredit;
     voq_nonempty[Voq] = 1'b1;
     go_on = 1'b1;
-    for (int trial = 0; trial < Trials && credit_refused == 0; trial++) begin
-      csr_ka_timeout = 16'(TimeoutBase + trial);
-      cut = 1'b1;
-      wait_up(1'b0);
-      cycles(10);
-      if (credit_refused != 0) break;
-      cycles(30);
-      csr_ka_period = BringupPeriod;
-      cut = 1'b0;
-      wait_up(1'b1);
-      cycles(60);
-    end
+    for (int trial = 0; trial < Trials && credit_refused == 0; trial++)
+      cut_link(trial, BringupPeriod, 1'b1);
     if (credit_refused == 0) begin
       fail("no credit cell was refused at its load");
       return;
