@@ -63,6 +63,8 @@ class rsf_sched_cell;
   bit abort_here;
   bit abort_seen;
   int part_seen = -1;
+  // First cell after cells dropped at the source while a packet was open at the destination
+  bit after_open_gap;
 endclass
 
 // Cells due at one destination in one cycle
@@ -228,6 +230,14 @@ class rsf_ref_model;
   int sched_discarded[RSF_NUM_EP];
   int sched_lost;
   int ing_sched_dropped;
+
+  // Scheduled cells a source dropped at their load, found as skips in its sequence, and the last
+  // cell each flow sent
+  int sched_src_dropped[RSF_NUM_EP];
+  int sched_last_pkt[TB_NUM_FLOWS];
+  int sched_last_cell[TB_NUM_FLOWS];
+  int sched_last_len[TB_NUM_FLOWS];
+  bit gap_absorbed[longint];
 
   function new(rsf_tb_config settings);
     cfg = settings;
@@ -403,6 +413,7 @@ class rsf_ref_model;
           rsf_packet p = gap_packets[flow][n];
           if (p.cells_lost >= p.num_cells()) continue;
           if (p.sop_lost && open_end_before(flow, n)) continue;
+          if (gap_absorbed.exists(packet_key(flow, n))) continue;
           total++;
         end
       end
@@ -879,6 +890,101 @@ class rsf_ref_model;
     return c;
   endfunction
 
+  function int cells_of(int len);
+    return (len + RSF_CELL_BYTES - 1) / RSF_CELL_BYTES;
+  endfunction
+
+  // A skip in a source's scheduled sequence. The skipped cells were chosen for a slot whose plane
+  // went down before the load, so each counts one TX_SCHED_MISS at the source and is lost like a
+  // cell lost in a plane. open_before tells whether a packet of the flow was open at the
+  // destination when the skip began. Returns 0 when the skipped numbers do not fit the cells
+  // between the last cell of the flow and this one.
+  function bit sched_source_skip(rsf_hdr_t h, int skip, int pkt_no, int cell_no, int len,
+                                 longint now, output bit open_before);
+    int flow = rsf_flow(h.src, h.dst, h.cls);
+    int number = sched_last_pkt[flow];
+    int next_cell = sched_last_cell[flow] + 1;
+    int length = sched_last_len[flow];
+    int first_seq = (h.seq - skip + TB_SEQ_MOD) % TB_SEQ_MOD;
+    int lost_pkt[$];
+    int lost_cell[$];
+    int lost_len[$];
+
+    open_before = next_cell < cells_of(length);
+    while (!(number == pkt_no && next_cell == cell_no) && lost_pkt.size() <= skip) begin
+      if (next_cell >= cells_of(length)) begin
+        rsf_packet p;
+        number++;
+        next_cell = 0;
+        if (number == pkt_no) length = len;
+        else begin
+          p = find_pending(h.src, h.dst, h.cls, number);
+          if (p == null) return 0;
+          length = p.len;
+        end
+      end else begin
+        lost_pkt.push_back(number);
+        lost_cell.push_back(next_cell);
+        lost_len.push_back(length);
+        next_cell++;
+      end
+    end
+    if (lost_pkt.size() != skip || number != pkt_no || next_cell != cell_no) return 0;
+
+    foreach (lost_pkt[i]) begin
+      rsf_sched_cell c = new;
+      longint key = packet_key(flow, lost_pkt[i]);
+      c.src = h.src;
+      c.dst = h.dst;
+      c.cls = h.cls;
+      c.plane = -1;
+      c.seq = (first_seq + i) % TB_SEQ_MOD;
+      c.pkt_no = lost_pkt[i];
+      c.cell_no = lost_cell[i];
+      c.len = lost_len[i];
+      c.sent = now;
+      c.verdict = SCHED_DROP;
+      c.reason = RSF_DROP_TX_SCHED_MISS;
+      sched_cells[sched_key(c.src, c.dst, c.cls, c.pkt_no, c.cell_no)] = c;
+      if (c.cell_no == 0) sched_packet_started(flow, c.pkt_no);
+      if (!packet_kind.exists(key)) packet_kind[key] = RSF_KIND_SCHED;
+      if (!packet_broken.exists(key)) packet_broken[key] = c.cell_no;
+      exp_drop[c.src][RSF_DROP_TX_SCHED_MISS]++;
+      sched_src_dropped[c.src]++;
+      cell_lost(c.src, c.dst, c.cls, c.pkt_no, "scheduled cell dropped at its load", c.cell_no == 0,
+                c.cell_no + 1 == cells_of(c.len));
+    end
+
+    // The null beat that closes the open packet also takes this packet, which adds no count
+    if (open_before && pkt_no != sched_last_pkt[flow] && gap_packets[flow].exists(pkt_no))
+      gap_absorbed[packet_key(flow, pkt_no)] = 1;
+    return 1;
+  endfunction
+
+  // The first cell after a source drop finds a packet open at the destination. It closes that
+  // packet with a null beat in its own cycles and is discarded with the rest of its packet.
+  function void close_open_packet(rsf_sched_cell c);
+    int flow = rsf_flow(c.src, c.dst, c.cls);
+    longint key = packet_key(flow, c.pkt_no);
+    rsf_packet p;
+    if (c.verdict == SCHED_EITHER) begin
+      stream_cut[flow] = 1;
+      loosen_packet(c);
+      return;
+    end
+    if (c.verdict != SCHED_RELEASE && c.verdict != SCHED_DISCARD) return;
+    if (!packet_broken.exists(key)) begin
+      packet_broken[key] = -1;
+      p = find_pending(c.src, c.dst, c.cls, c.pkt_no);
+      if (p != null) begin
+        p.must_lose   = 1;
+        p.loss_reason = "discarded with the open packet ahead of it";
+      end
+    end
+    if (c.verdict == SCHED_RELEASE) discard(c);
+    c.abort_here = 1;
+  endfunction
+
   function void list_due(rsf_sched_cell c);
     longint key = (longint'(c.dst) << 56) | c.due;
     if (c.due < 0) return;
@@ -1081,9 +1187,12 @@ class rsf_ref_model;
       judge(c, SCHED_EITHER, RSF_DROP_SCHED_LATE);
     plane_tail[c.dst][c.plane] = c;
     held[c.dst].push_back(c);
+    // A cell ahead of the break can still arrive after it, on a slower plane
     if (c.verdict == SCHED_RELEASE &&
-        packet_broken.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)))
+        packet_broken.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)) &&
+        c.cell_no > packet_broken[packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)])
       discard(c);
+    if (c.after_open_gap) close_open_packet(c);
     if (c.verdict == SCHED_RELEASE &&
         (packet_loose.exists(packet_key(rsf_flow(c.src, c.dst, c.cls), c.pkt_no)) ||
          stream_cut[rsf_flow(c.src, c.dst, c.cls)]))

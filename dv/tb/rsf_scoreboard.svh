@@ -19,6 +19,10 @@ class rsf_scoreboard;
 
   // Sequence numbers a flow may skip, for cells a test made uncorrectable at the source
   int seq_skips[TB_NUM_FLOWS];
+  // Sources whose scheduled cells may be dropped at their load by a plane going down, which shows
+  // as a skip in the scheduled sequence
+  bit sched_load_drops[RSF_NUM_EP];
+  int sched_skips[RSF_NUM_EP];
   // Scheduled cells on the host ports
   bit egress_hold[RSF_NUM_EP];
   bit egress_ready_before[RSF_NUM_EP];
@@ -423,7 +427,10 @@ class rsf_scoreboard;
   function void sched_cell_in(int plane, int ep, rsf_hdr_t h, bit [RSF_CELL_BITS-1:0] payload,
                               longint now);
     int src, dst, cls, pkt_no, len, cell_no, cells, flow;
+    int expected_seq;
+    bit open_gap = 0;
     rsf_packet p;
+    rsf_sched_cell c;
     if (h.kind != RSF_KIND_SCHED) begin
       error($sformatf("plane %0d: ep%0d sent a cell of unknown kind %0d", plane, ep, h.kind));
       return;
@@ -453,12 +460,21 @@ class rsf_scoreboard;
 
     // Own sequence per flow, from 0 after reset
     flow = rsf_flow(h.src, h.dst, h.cls);
-    if (h.seq != (model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0))
-      error($sformatf("plane %0d: scheduled flow %0d>%0d c%0d sent seq %0d, expected %0d", plane,
-                      h.src, h.dst, h.cls, h.seq,
-                      model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0));
+    expected_seq = model.sched_seq_valid[flow] ? model.sched_seq_next[flow] : 0;
+    if (h.seq != expected_seq) begin
+      int skip = rsf_seq_diff(h.seq, expected_seq);
+      if (sched_load_drops[ep] && model.sched_seq_valid[flow] && skip < RSF_SEQ_HALF &&
+          model.sched_source_skip(h, skip, pkt_no, cell_no, len, now, open_gap))
+        sched_skips[ep] += skip;
+      else
+        error($sformatf("plane %0d: scheduled flow %0d>%0d c%0d sent seq %0d, expected %0d",
+                        plane, h.src, h.dst, h.cls, h.seq, expected_seq));
+    end
     model.sched_seq_next[flow]  = (h.seq + 1) % TB_SEQ_MOD;
     model.sched_seq_valid[flow] = 1;
+    model.sched_last_pkt[flow]  = pkt_no;
+    model.sched_last_cell[flow] = cell_no;
+    model.sched_last_len[flow]  = len;
     if (cell_no == 0) model.sched_packet_started(flow, pkt_no);
     check_packet_kind(h, pkt_no);
 
@@ -471,7 +487,8 @@ class rsf_scoreboard;
       end
       return;
     end
-    void'(model.sched_sent(plane, h, pkt_no, cell_no, len, now - (RSF_CELL_BEATS - 1)));
+    c = model.sched_sent(plane, h, pkt_no, cell_no, len, now - (RSF_CELL_BEATS - 1));
+    c.after_open_gap = open_gap;
   endfunction
 
   // Cell starts on a plane output toward ep
