@@ -581,24 +581,28 @@ Planes
        every eight on planes 0, 2 and 3, and exchanges credit packets with
        endpoints 1 and 3. No two of these slots start within 8 cycles of each
        other, so none falls in the pause behind the last cell of a packet.
-       Every host leaves 60% of its beats idle. Plane 1 takes 20 to 30 cycles
-       and the others 80 to 100, so the cells endpoint 2 started on plane 1
-       arrive before the control cells that take the plane out of its masks.
+       Every host leaves 60% of its beats idle, and endpoint 2 queues its
+       scheduled packets ahead of its credit packets, so its VOQ seldom runs
+       dry. Plane 1 takes 20 to 30 cycles and the others 80 to 100, so the
+       cells endpoint 2 started on plane 1 arrive before the control cells
+       that take the plane out of its masks.
        Each silence starts while the plane is receiving, and the plane never
        hears nothing for ``KA_TIMEOUT`` cycles outside these silences. The
        plane model keeps the endpoint's link credit count from the pins,
        cleared at the down, and sees no cell start without a credit. The
        control sequence numbers and the keepalive counts that endpoint 2
        sends never skip. A skip in the scheduled sequence is a cell dropped
-       at its load, and it must come within 148 cycles after a down. The
-       model then loses its packet like a cell lost in a plane, expects the
-       null beat when that packet is already open on ``m_axis`` and the
-       reassembly count. Over the sweep every slot of the flow that sends no
-       cell while its VOQ holds at least two cells adds exactly one to
-       ``TX_SCHED_MISS``, whether the cell stayed queued or was dropped.
-       Slots within 10 cycles of a counter read may go either way. From the
-       down until four of its keepalives have come back in a row, only
-       keepalives start on plane 1, and the plane is not up before then.
+       at its load, so plane 1 must have gone down between the flow's
+       previous cell and the next one. The model then loses its packet like
+       a cell lost in a plane and expects the reassembly count, and the null
+       beat when that packet is already open on ``m_axis``. Over the sweep
+       every slot of the flow that sends no cell while its VOQ holds a
+       packet taken 24 cycles before adds exactly one to ``TX_SCHED_MISS``,
+       whether the cell stayed queued or was dropped. A slot with nothing
+       queued adds none. Slots within 10 cycles of a counter read or just
+       after a packet was taken may go either way. From the down until four
+       of its keepalives have come back in a row, only keepalives start on
+       plane 1, and the plane is not up before then.
        Every other scheduled cell leaves at stamp plus D or is counted, and
        after the sweep every credit packet is delivered and the credit held
        at quiescence fits the window.

@@ -249,7 +249,7 @@ module tb_top_restart_phase_cells;
         ka_run = 0;
       end
       if (silent == ka_timeout) last_down = now;
-      if (silent <= 0 || tb_top.h.plane[PLANE].tx_late[VICTIM] > credit_peak)
+      if (silent <= 1 || tb_top.h.plane[PLANE].tx_late[VICTIM] > credit_peak)
         credit_peak = tb_top.h.plane[PLANE].tx_late[VICTIM];
 
       // Only the silences the test makes may take the plane down
