@@ -1727,8 +1727,9 @@ Changes from the architecture
   instead of four. Two cells cover the link's credit round trip
   (`Link credits`_), and the four-cell receive buffers would have taken about
   9,200 flip-flops.
-* ``TX_SCHED_MISS`` counts scheduled slots that could not be used while the
-  cell stays queued. No popped scheduled cell is ever dropped at the source.
+* ``TX_SCHED_MISS`` counts scheduled slots that could not be used. The cell
+  stays queued, except a cell already popped for a slot whose plane restarts
+  before its load, which is dropped at the source and counted there.
 * Idle credit reclaim, peer loss, receive masks with rotating control cells,
   busy-plane keepalives with a free calendar slot in every 8, the one-cycle
   pulse tolerance with countdown reload, and the mode change hold are new.
