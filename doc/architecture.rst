@@ -416,9 +416,12 @@ follows a request by two cycles and never comes more than once per cycle.
 ``ing_voq_upd_cells`` is the queued cell count less the unsent cells of a head
 packet that has started or is being flushed. ``ing_voq_upd_head_new`` is set for an append to an
 empty VOQ and for a pop or flush step of a head packet's last cell with
-another packet behind it. A pop at cycle t gives its update at t + 2, well
-before a later pop of the same VOQ (no earlier than t + 4) returns data at
-t + 7. The summary registers change in the same cycle as the update register.
+another packet behind it. The one exception is a flush step that ends a head
+with a charged packet behind. That packet is flushing from this step on, so
+the update shows no head and ``head_new`` stays clear. A pop at cycle t
+gives its update at t + 2, well before a later pop of the same VOQ (no
+earlier than t + 4) returns data at t + 7. The summary registers change in
+the same cycle as the update register.
 
 Look-ahead walk
 ~~~~~~~~~~~~~~~
@@ -501,9 +504,10 @@ flushing one, in a cycle with no pop or write of that VOQ in its pipeline,
 from the cycle ``csr_enable`` falls until three cycles after it rises: pops
 and go answers of the old life end one cycle after the fall, and those of the
 new life start later than that after the rise. The flush counts the rest of
-the packet in ``ING_FLUSH``, and its EOP step names the packet behind it with
-``head_new``, which makes that head fresh in rsf_crd, so it gets a go after
-the next enable. To know about the go, rsf_ing watches
+the packet in ``ING_FLUSH``, and unless the packet behind was charged, its
+EOP step names that packet with ``head_new``, which makes that head fresh
+in rsf_crd, so it gets a go after the next enable. A charged packet had its
+go, so it is flushed whole as well. To know about the go, rsf_ing watches
 ``spr_go_valid``, ``spr_go_voq``, ``crd_go_done`` and ``crd_go_ok``. The walk
 sits in ``rsf_ing_flush``. It registers ``csr_ep_count`` and
 ``crd_peer_lost`` before they enter the requests, which keeps the port inputs

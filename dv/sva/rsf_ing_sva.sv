@@ -7,6 +7,10 @@ module rsf_ing_sva (
     input logic [ 11:0] csr_voq_cap,
     input logic [  4:0] csr_ep_count,
     input logic         sm_kill,
+    input logic         spr_go_valid,
+    input logic [  5:0] spr_go_voq,
+    input logic         crd_go_done,
+    input logic         crd_go_ok,
     input logic         spr_pop_valid,
     input logic [  5:0] spr_pop_voq,
     input logic [  1:0] spr_pop_tag,
@@ -337,14 +341,72 @@ module rsf_ing_sva (
       ing_voq_upd_valid |-> upd_ref_valid && ing_voq_upd_voq == upd_ref_voq)
   else $error("rsf_ing VOQ update without a table write");
 
-  // The next head is named right after the pop of the head's last cell
+  // Charge of the packet behind a busy head, kept from the go handshake. A go
+  // given while the head is busy charges the packet behind. The EOP pop of
+  // the head makes that packet busy, and its charge is then of the head.
+  logic go_pending;
+  logic [5:0] go_pending_voq;
+  logic go_given;
+  logic [NumVoq-1:0] charged;
+  logic s1_eop_step;
+  logic s1_flush_step;
+
+  assign go_given = go_pending && crd_go_done && crd_go_ok;
+  assign s1_eop_step = s1_valid && s1_kind != KindApp && s1_eop;
+  assign s1_flush_step = s1_valid && s1_kind != KindPop && s1_kind != KindApp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_pending <= 1'b0;
+      go_pending_voq <= '0;
+      charged <= '0;
+    end else begin
+      if (spr_go_valid) begin
+        go_pending <= 1'b1;
+        go_pending_voq <= spr_go_voq;
+      end else if (crd_go_done) begin
+        go_pending <= 1'b0;
+      end
+
+      for (int v = 0; v < NumVoq; v++) begin
+        automatic bit eop_here = s1_eop_step && s1_voq == v;
+        automatic bit head_ends = eop_here && s1_kind == KindPop && !charged[v];
+        if (go_given && go_pending_voq == v) begin
+          charged[v] <= busy[v] && !head_ends;
+        end else if (eop_here) begin
+          charged[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The next head is named right after the EOP of the head, by a pop or by
+  // a flush step, unless a flush step ends a head with a charged packet
+  // behind. That packet had its go, so it stays flushing with no head shown
+  // and is dropped whole, and rsf_crd must not see it as a fresh head.
   a_head_new_after_eop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && s1_kind != KindApp && s1_eop && cells_bus[s1_voq*CntW+:CntW] > 12'd1
+      s1_eop_step && cells_bus[s1_voq*CntW+:CntW] > 12'd1
+      && !(s1_flush_step && charged[s1_voq])
       |=> ing_voq_upd_valid && ing_voq_upd_head_new && ing_voq_upd_voq == $past(
       s1_voq
   ))
   else $error("rsf_ing next head of VOQ %0d not named after its EOP pop", $past(s1_voq));
+
+  a_charged_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_eop_step && s1_flush_step && charged[s1_voq]
+      |=> ing_voq_upd_valid && ing_voq_upd_voq == $past(
+      s1_voq
+  ) && !ing_voq_upd_head_new && ing_voq_upd_head_len == '0 && flushing[$past(
+      s1_voq
+  )])
+  else $error("rsf_ing charged packet of VOQ %0d not kept flushing", $past(s1_voq));
+
+  a_charged_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_eop_step && charged[s1_voq] |-> cells_bus[s1_voq*CntW+:CntW] > 12'd1)
+  else $error("rsf_ing VOQ %0d charged with no packet behind its head", s1_voq);
 
   a_head_new_on_append :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,6 +452,10 @@ bind rsf_ing rsf_ing_sva u_ing_sva (
     .csr_voq_cap           (csr_voq_cap),
     .csr_ep_count          (csr_ep_count),
     .sm_kill               (sm_kill),
+    .spr_go_valid          (spr_go_valid),
+    .spr_go_voq            (spr_go_voq),
+    .crd_go_done           (crd_go_done),
+    .crd_go_ok             (crd_go_ok),
     .spr_pop_valid         (spr_pop_valid),
     .spr_pop_voq           (spr_pop_voq),
     .spr_pop_tag           (spr_pop_tag),
