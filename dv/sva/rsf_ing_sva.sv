@@ -341,9 +341,10 @@ module rsf_ing_sva (
       ing_voq_upd_valid |-> upd_ref_valid && ing_voq_upd_voq == upd_ref_voq)
   else $error("rsf_ing VOQ update without a table write");
 
-  // Charge of the packet behind a busy head, kept from the go handshake. A go
-  // given while the head is busy charges the packet behind. The EOP pop of
-  // the head makes that packet busy, and its charge is then of the head.
+  // Charge of the packet behind a busy head, kept from the go handshake at
+  // the ports. A go given while the head is busy charges the packet behind,
+  // and the EOP step of the head ends the charge. Busy is the design flag
+  // that the flush checks above read as well.
   logic go_pending;
   logic [5:0] go_pending_voq;
   logic go_given;
