@@ -48,7 +48,8 @@ What is built and runs at the top level today:
   counted, and a disable flushes the packet that was started or charged.
 - Spraying of one credit packet at a time over the active planes,
   guaranteed-credit before best-effort, started only on a go from the credit
-  unit, which charges the whole packet in the same pass. Scheduled cells go
+  unit, which charges the whole packet in the same pass. A VOQ is charged
+  for the packet behind its head while the head is sent. Scheduled cells go
   in their own calendar slot and plane with their own sequence numbers.
 - Four plane links with link credits, keepalives, the up/down state of every
   plane and the link restart rule. Control cells carry the sender's receive
@@ -88,25 +89,25 @@ on the final RTL described below the known issues.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.63 to 4.72 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.35 Gb/s and is below 4 Gb/s in 90 of 360 windows | `make test` |
-| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.86 Gb/s into the sink | `make test` |
-| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.9% | `make test` |
-| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,597 cells checked, worst deviation 0 cycles | `make test` |
-| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,395 cells checked, worst deviation 0 cycles, 8 of them released across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 8,063 cycles (missed). Over 2,048-cycle windows, printed for comparison, 5,311 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,840 cycles | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 6,591 cycles (missed) | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.70 to 4.90 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.28 Gb/s and is below 4 Gb/s in 59 of 360 windows. The test itself fails on its stale control count (known issues) | `make test` |
+| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.67 Gb/s into the sink | `make test` |
+| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.1% | `make test` |
+| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
+| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 5,183 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,711 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 5,696 cycles (missed) | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 5,567 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.4% of lines (1,968 of 1,980), 86.1% of branches (44,657 of 51,849, missed), 19 of 23 cover points hit (missed) | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,479 bits protected. Unprotected with a reason: 12,986 data-path, 4,296 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.4% of lines (1,968 of 1,980), 86.1% of branches (44,657 of 51,849, missed), 19 of 23 cover points hit (missed), on the RTL of the previous release. Not run on this RTL | `make coverage` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,723 bits protected. Unprotected with a reason: 12,986 data-path, 4,310 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 192,266 cells and 36,687 flip-flops, on the RTL before this release's kept credit cell and port hold. rsf_rob 40,454, rsf_spr 39,816, rsf_ing 36,598, rsf_crd 31,861, rsf_rsm 29,416, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_rob is 454 cells over its limit, and the block misses both block limits | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -22.9 ns on the RTL of two releases ago (245,397 cells after repair), worst in rsf_rob. Per unit there: rsf_rob -22.9, rsf_rsm -18.7, rsf_ing -14.5, rsf_crd -14.1, rsf_csr -5.4, rsf_sm -3.3, rsf_spr -1.1, rsf_cal +1.6 ns. Not run on this RTL; unit figures are under known issues | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 198,073 cells and 37,481 flip-flops, on this release's RTL before its last one-line change (the runt's first beat in rsf_ing_rx). rsf_spr 43,697, rsf_rob 40,412, rsf_ing 37,521, rsf_crd 32,072, rsf_rsm 30,250, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (197,236 cells on the previous release) | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -13.4 ns on this release's RTL before its last one-line change (255,659 cells and 37,481 flip-flops after repair, total negative slack -31,762 ns), worst in rsf_rob. Per unit: rsf_rob -13.4, rsf_csr -13.1, rsf_ing -11.8, rsf_rsm -10.1, rsf_crd -8.0, rsf_sm -4.5, rsf_spr -3.4, rsf_cal -0.8 ns. The previous release's RTL gave -12.7 ns in the same run set | `make synth` |
 
 ## Known issues
 
@@ -115,35 +116,30 @@ Tests listed in `dv/known_failures.list` run in `make test` and are reported
 there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
-  described in the history of this list. On the final RTL the block is
-  192,266 cells and 36,687 flip-flops before repair, against 150,000 and
-  20,000, and rsf_rob is 454 cells over the unit limit of 40,000. The timing
-  part of `make synth` ran on the RTL of two releases ago only (-22.9 ns). The units were then timed alone with
-  `make synth RSF_TOP=<unit>`, where the ports carry a 30% input and output
-  budget: rsf_rob -9.8 ns (the admission of scheduled cells is now two
-  registered stages and a scheduled cell is written before it is admitted,
-  so its old -22.5 ns path is gone), rsf_ing -6.5 ns (the VOQ update now
-  leaves flops, and the cell buffer address through the 64:1 head select is
-  the worst path), rsf_crd -6.9 ns (control sequence check from the
-  `spr_ctl_rx_src` input), rsf_rsm -6.4 to -10.3 ns over two runs of the
-  same RTL, rsf_csr +0.3 ns and rsf_cal +0.1 ns. rsf_spr was not timed
-  again. A register stage on the control cell input of rsf_crd gave
-  -1.9 ns but broke `crd_every_cycle` and was taken out again. Unit slack
-  moves by about 3 ns between runs from placement alone. `make pnr` has not
-  been run.
-- Recovery on three planes is marginal, after two attempts. `top_plane_kill`
-  reads 8,063 cycles at its seed against 4,096 (9,919 on the previous
-  release, and 2,815 to 10,303 with `+seed=1` to `4` on the one before).
-  Three planes carry about 4.7 Gb/s per endpoint on average, but over
-  1,024-cycle windows the slowest endpoint falls below 4 Gb/s even without a
-  kill (`top_throughput`, 90 of 360 windows).
-  Measurements of the plane queues showed that only some of these dips come
-  from the resequencer waiting on the slowest plane. In about half of them
-  fewer than 4.3 Gb/s of cells arrive while sources have unused slots and no
-  VOQ holds credit, which points at the grant side of rsf_crd. A limit on how
-  far one plane may run ahead toward a destination, with and without a
-  16-cell share per destination in the go picker, moved the figure by less
-  than the spread between seeds and was not kept.
+  described in the history of this list. This release's RTL is 198,073
+  cells and 37,481 flip-flops before repair, against 150,000 and 20,000, and
+  rsf_spr (43,697) and rsf_rob (40,412) are over the unit limit of 40,000.
+  The timing part of `make synth` gave -13.4 ns after repair on the same
+  RTL (-12.7 ns on the previous release's). The worst paths end in the
+  parity register of a pipeline stage of the resequencer (`u_rob/u_pipe`), a
+  drop counter of rsf_csr, the VOQ update register of rsf_ing and the window
+  state of rsf_rsm. Earlier runs of single units with `make synth RSF_TOP=<unit>`
+  showed that unit slack moves by about 3 ns between runs from placement
+  alone. `make pnr` has not been run.
+- Recovery of the full rate after a plane or link loss is marginal, after
+  two attempts. In the final `make test` run `top_plane_kill` read 5,183
+  cycles, `top_link_kill` 5,696 and `top_sched_plane_loss` 5,567, against
+  4,096. A build of the same RTL with the testbench before its last plane
+  model change, whose random stream differs, read 3,775, 3,712 and 3,839,
+  so the figures move by about 2,000 cycles with the traffic alone. Three
+  planes carry about 4.8 Gb/s per endpoint on average, but over 1,024-cycle
+  windows the slowest endpoint still falls below 4 Gb/s without a kill
+  (`top_throughput`, 59 of 360 windows). Measurements of the plane queues on
+  an earlier release showed that only some of these dips come from the
+  resequencer waiting on the slowest plane, and in about half of them fewer
+  than 4.3 Gb/s of cells arrived while sources had unused slots and no VOQ
+  held credit, which points at the grant side of rsf_crd. All three tests
+  are listed in `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
@@ -215,6 +211,50 @@ there without failing it.
   that would tell the two apart. `top_link_credit_sweep` met this once at
   seed 175 (packets 46 and 47 of flow 3>2 c2), and the reference model now
   expects it.
+- A link restart that only one end takes can leave the plane with one link
+  credit. The endpoint clears its count when the plane goes down, and only
+  the credit of the cell in flight comes back. The far end advertises its
+  two credits again only after its input has been silent for `KA_TIMEOUT`,
+  and the endpoint's own keepalives on the down plane keep it busy. The
+  plane then comes back up at half rate, and because every cell needs a
+  link credit, scheduled cells take each credit as it returns and no
+  keepalive leaves. The receiver hears nothing from us for `KA_TIMEOUT` and
+  the plane goes down again. `top_restart_phase_cells` sees this 9 times at
+  seed 179 (75 scheduled cells 36 cycles apart on one credit, then a down).
+  The specification has no rule that brings the second credit back, so this
+  is a gap in Link restart, and the test stays in
+  `dv/known_failures.list`. The same test now checks that every scheduled
+  cell dropped at its load is counted in `TX_SCHED_MISS` (928 misses, equal
+  to the slots left empty at seed 179) and that its packet is aborted or
+  discarded at the destination.
+- A refused scheduled or control cell is checked at its load against the
+  link credit and a restart but not against the plane's up state, so a
+  credit that came back within the four cycles after a restart could start
+  such a cell on a down plane. This was found by reading, and no test makes
+  it. While a credit cell is kept, the mode change hold it renews also holds
+  the scheduled heads of the other VOQs of its class, because the hold
+  counters are kept per class. `spr_ctl_ready` now depends on the link
+  restart and credit of the load stage, and the port's `tlast` reaches the
+  skid enable of rsf_ing_rx. Neither path has been timed.
+- A scheduled beat can still wait behind a runt whose second beat reached
+  the skid's spare slot while the head was held because every assembly
+  buffer was full. That wait comes from the write stage, not from room, and
+  no test makes it.
+- `spr_credit_restart_sweep` lets each credit cell that a peer sends toward
+  the victim while it still holds the plane down add one window drop and
+  one reassembly drop. That allowance is an upper bound (86 allowed and 29
+  seen at seed 148), and it stays open until the test's poll sees the plane
+  up, up to about 60 cycles late. The reference model does not know whether
+  a credit cell with a corrupted header was a SOP or an EOP, so a chain of
+  discards caused by corruption would not be predicted. A scheduled packet
+  stuck in its VOQ for more than two superframes is not waited for, and a
+  miscount is then reported only as an `ING_SCHED_CAP` mismatch at the end.
+- `top_throughput` fails on its stale control count. At seed 103 ep1 reads
+  14 `CTL_STALE` drops against 11 from the model with the testbench's limit
+  of 2 + 5%. The limit is tighter than the specification allows (see the
+  item on `CTL_STALE` above), and the difference has not been traced. Its
+  throughput figures are in the table. It is listed in
+  `dv/known_failures.list`.
 - The source charges the packet behind a head while the head is sent, but
   only after the look-ahead walk in rsf_ing has reported that packet's
   length, which it finds only after the head's first pop. Until then a GC
@@ -225,8 +265,16 @@ there without failing it.
   full and judge every choice from the cells sent. At their seeds no BE
   packet left ahead of a GC packet whose credit the source held, but they
   judge few choices (2 to 24 a phase), because a 64-cell window covers only
-  a few long packets. `top_spr_gc_first` stays in the known failures while
-  its credit tracking is reworked.
+  a few long packets. The case as reported, with one control cell granting
+  all twelve packets of each class, cannot be built, because a window holds
+  at most 64 cells and twelve packets need 108 to 384. So 8 or 9 BE packets
+  still leave before the last GC packet in `top_gc_before_be`, each while
+  the GC VOQ holds no credit for its next packet, which the rule allows.
+- A control cell offered on a plane that the peer drops from its receive
+  mask now moves to the planes the peer still receives on. A restart
+  announcement of the quiet period keeps the plane of its round, so one
+  whose plane stays up but leaves the peer's receive mask still waits, and
+  every later control cell waits behind it. No test makes that case.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
@@ -305,9 +353,11 @@ there without failing it.
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
 - Deliberate test bugs: 30 rows are in `dv/mutants/mutants.tsv`. Four
-  were drawn on this release, two on rsf_ing against its new unit test
+  were drawn on the previous release, two on rsf_ing against its unit test
   `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
-  `top_link_loss`. Every row that ran is caught by its test except M030, a
+  `top_link_loss`. This release moved the lines of M010, M015, M016, M033
+  and M034 to follow edits above them, and each of the five was run alone
+  against its test and killed. Every row that ran is caught by its test except M030, a
   push of a window onto the grant scheduler's active list that only saves
   one or two cycles, which is waived with its reason in
   `dv/mutants/waivers.tsv`. The ing rows M033 and M034 are killed by `ing_basic`. M035
@@ -319,25 +369,31 @@ there without failing it.
   ports in `rsf_ram_2p` and `rsf_ram_sp`. The other runs that the
   duplicates report lists are port lists and instance connections.
 - RTL files still above the 600 lines after which the style splits them:
-  `rsf_top` (698), `rsf_rob_rel` (688), `rsf_spr` (637), `rsf_ing` (621,
-  about 110 of them port declarations) and `rsf_rob` (606).
+  `rsf_spr` (790), `rsf_top` (717), `rsf_ing_voq` (704), `rsf_rob_rel`
+  (688), `rsf_ing` (663, about 110 of them port declarations),
+  `rsf_spr_sel` (653), `rsf_rob` (622) and `rsf_ing_rx` (621).
 - `lib_ram_sp_macro` and `lib_ram_2p_macro` check the macro tilings of the
   RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
   in `make test-pdk`, outside CI.
 
-`make test` on the final RTL gave 124 passed and 6 failed out of 130, every
-failure listed in `dv/known_failures.list` (`top_fault_campaign` 2,000 of
-2,000 flips within 1 cycle). Five listed tests passed there and came off the
-list. `make lint`, `make elab`, `make audit` and `make inject-sites` ran on
-the final RTL, and `top_mask_slow_plane` also passed at `+seed=1` to `3`.
-`.ci/run` on a clean clone of the landed RTL passed in 56 minutes: clean
-lint and elab, 6 of 6 proofs, `make test` with 124 passed and every failure
-listed, the coverage figures of the table, and the CI rows of the
-deliberate test bugs (27 killed, M030 waived). `make campaign`,
-`make faultsim`, `make gls`, `make model` and the timing part of
-`make synth` did not run on this RTL, and the Yosys part of `make synth` ran
-on the RTL before the kept credit cell and the port hold. The line number of one row of the deliberate test bugs (M036) was
-moved to follow an edit above it.
+`make test` ran in full on the final RTL before the last testbench changes.
+133 of 139 tests passed there, and the failures were
+`top_throughput`, `top_link_kill` and `top_disable_mid_packet` besides the
+listed ones (`top_fault_campaign` 2,000 of 2,000 flips within 1 cycle). The
+testbench then gained the restart phase checks, the shared unit test code
+and a corrected `a_head_new_after_eop`, whose old form flagged the flush of
+a charged packet that the design is meant to do. After that every top-level
+test ran again from a new build of the final tree, and 54 of 59 passed. The
+five that failed are listed in `dv/known_failures.list` with the
+throughput test's stale control count and the recovery figures of the
+table. The 24 unit tests whose files changed after the full run were run
+again and passed. `make lint`, `make elab`, `make audit` (0 unexplained)
+and `make inject-sites` ran on the final RTL. `make synth` ran twice, on
+the previous release's RTL and on this release's RTL before the last
+one-line change to rsf_ing_rx. `make gls`, `make campaign`,
+`make faultsim`, `make model`, `make formal`,
+`make coverage` and the deliberate test bugs did not run on this RTL
+outside `.ci/run`.
 
 ## Running
 
