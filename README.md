@@ -103,9 +103,9 @@ on the final RTL described below the known issues.
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.4% of lines (1,968 of 1,980), 86.1% of branches (44,657 of 51,849, missed), 19 of 23 cover points hit (missed), on the RTL of the previous release. Not run on this RTL | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.6% of lines (2,026 of 2,035), 85.5% of branches (47,986 of 56,097, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,723 bits protected. Unprotected with a reason: 12,986 data-path, 4,310 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
-| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | not run on this RTL. It passed on the RTL of two releases ago | `make gls` |
+| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of this release's RTL before its last one-line change (the `make synth` run of the table): outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 198,073 cells and 37,481 flip-flops, on this release's RTL before its last one-line change (the runt's first beat in rsf_ing_rx). rsf_spr 43,697, rsf_rob 40,412, rsf_ing 37,521, rsf_crd 32,072, rsf_rsm 30,250, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (197,236 cells on the previous release) | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -13.4 ns on this release's RTL before its last one-line change (255,659 cells and 37,481 flip-flops after repair, total negative slack -31,762 ns), worst in rsf_rob. Per unit: rsf_rob -13.4, rsf_csr -13.1, rsf_ing -11.8, rsf_rsm -10.1, rsf_crd -8.0, rsf_sm -4.5, rsf_spr -3.4, rsf_cal -0.8 ns. The previous release's RTL gave -12.7 ns in the same run set | `make synth` |
 
@@ -342,13 +342,12 @@ there without failing it.
   by the block's constants with no parameter to shrink them. The free map is
   checked at 128 cells and only to depth 20 since it gained a free count,
   and ownership is promised only up to the first double free (a fault).
-- Coverage misses its target: 86.1% of branches against 90%, and four
+- Coverage misses its target: 85.5% of branches against 90%, and three
   cover points are never hit (`cp_grant_resync`, `cp_restart_announced`,
-  `cp_sync_request`, `cp_link_dies_mid_packet`). The first three read
-  control-cell fields in the plane model, and an earlier run did see the sync
-  request and the resync grant, so the cover code itself may be at fault.
-  `cp_link_dies_mid_packet` was hit on the previous release and is not
-  traced.
+  `cp_sync_request`). They read control-cell fields in the plane model, and
+  an earlier run did see the sync request and the resync grant, so the cover
+  code itself may be at fault. The five listed tests that fail stop before
+  they write coverage data, so their code is not counted.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
@@ -390,10 +389,14 @@ table. The 24 unit tests whose files changed after the full run were run
 again and passed. `make lint`, `make elab`, `make audit` (0 unexplained)
 and `make inject-sites` ran on the final RTL. `make synth` ran twice, on
 the previous release's RTL and on this release's RTL before the last
-one-line change to rsf_ing_rx. `make gls`, `make campaign`,
-`make faultsim`, `make model`, `make formal`,
-`make coverage` and the deliberate test bugs did not run on this RTL
-outside `.ci/run`.
+one-line change to rsf_ing_rx, and `make gls` passed on that netlist.
+`.ci/run` on a clean clone of the landed RTL passed in 56 minutes: clean
+lint and elab, 6 of 6 proofs, `make test` with 134 passed and every failure
+listed, the coverage figures of the table, and the CI rows of the
+deliberate test bugs (27 killed, M030 waived). `make campaign`,
+`make faultsim` and `make model` did not run on this RTL. A later commit
+changed only this README and the coverage reason in
+`dv/known_failures.list` to give these figures.
 
 ## Running
 
