@@ -586,10 +586,15 @@ After reset or enable an endpoint spends ``QUIET`` cycles in its quiet
 period. It sends keepalives and restart announcements (control cells with
 ``restart`` set and no valid lane). The announcements go in rounds of 64
 cycles, and each round takes the next plane in turn (0, 1, 2, 3, 0, ...).
-When the round's plane is active, one announcement is queued on it to every
-enabled peer. During the quiet period the endpoint sends no data, request or
-grant, and it drops every received data and control cell except
-announcements.
+Every round start whose plane is active marks one announcement pending for
+each enabled peer, and a peer has at most one pending. Pending announcements
+leave one per slot, round robin over the peers, and each goes on the plane of
+the round that is current when it is picked. With n enabled peers a peer
+therefore gets an announcement about every n slots, or one per round when n
+is three or less. With 16 endpoints that is 3 or 4 in a quiet period of
+1,024 cycles, and all of them can use one plane. During the quiet period the
+endpoint sends no data, request or grant, and it drops every received data
+and control cell except announcements.
 
 Announcements need an active plane, and after reset a plane is up only once
 four of its own keepalives have come back, which can take longer than
@@ -604,11 +609,21 @@ what they hold), marks every flow toward it unsynced with its epoch advanced,
 resets the peer's receive mask to all planes, and ends the peer's lost state.
 
 ``QUIET`` must be at least twice the worst plane latency plus the time of the
-latest announcement that is relied upon. With the defaults (1,024 cycles,
-200-cycle planes) the rounds that start in the first 624 cycles count. These
-are ten rounds, which visit every plane at least twice. The design assumes
-that at least one of their announcements reaches each peer, and it gives no
-guarantee if every copy on every plane is lost.
+latest announcement that is relied upon. While every plane is active, each
+peer has its m-th announcement within m * S cycles of the start of the quiet
+period, where S = max(64, 18 * (n + 1)) for n enabled peers. Every peer then
+gets at least m announcements when ``QUIET`` is at least twice the worst plane
+latency plus m * S. Their planes are not bounded in the same way. With up to
+three peers a peer gets one announcement in every round, so k of them in a
+row use k different planes (k up to 4). With more peers the announcements of
+one peer drift only slowly across the planes, and many in a row can use the
+same one. For example, with 16 endpoints and the defaults (1,024 cycles,
+200-cycle planes) the first 624 cycles count, S is 288 and every peer gets at
+least two announcements, which can both use one plane. A plane that fails
+toward one peer while it stays active at the sender keeps the announcements
+offered on it, so that peer can receive none of them. The peer then judges
+the new control cells against the control sequence of the sender's previous
+life, and the design gives no guarantee in that case.
 
 Peer loss
 ---------
@@ -896,9 +911,12 @@ A packet is checked at ``tlast`` and dropped whole, counted once, when it is
 shorter than 64 bytes, longer than 2,048 bytes, has a ``tkeep`` that is not
 all ones on a beat other than the last or not contiguous from byte 0 on the
 last beat, or has a destination that is not below the active endpoint count,
-not set in ``PEER_EN`` or equal to ``EP_ID``. The length is the number of
-bytes with ``tkeep`` set, and a last beat with no byte enabled is a ``tkeep``
-error (``ING_TKEEP``). The checks are applied in the drop counter order. A
+not set in ``PEER_EN`` or equal to ``EP_ID``. The length counts 16 bytes for
+every beat before the last and the bytes enabled on the last beat, so a
+64-byte packet with a hole in an earlier beat is a ``tkeep`` error
+(``ING_TKEEP``), not a runt. A last beat with no byte enabled is a ``tkeep``
+error too, but a packet of more than 128 beats is always a giant. The checks
+are applied in the drop counter order. A
 good packet is appended to its VOQ in one step, so a VOQ only ever holds
 complete packets.
 
@@ -1475,13 +1493,13 @@ zero.
      - ``TX_CTRL``
      - RW
      - 0
-     - 31:0 control cells sent
+     - 31:0 control cells sent. Close cells are not counted.
    * - 0x224
      - ``RX_CTRL``
      - RW
      - 0
      - 31:0 control cells that pass the receive filter, stale ones and those
-       dropped in the quiet period included
+       dropped in the quiet period included. Close cells are not counted.
    * - 0x228
      - ``ECC_CORR``
      - RW
