@@ -283,20 +283,22 @@ class rsf_ref_model;
     packets_in[p.src]++;
   endfunction
 
-  // Ingress checks in drop counter order. Length is the number of bytes with tkeep set, and a last
-  // beat must keep bytes 0 to n-1 for some n of at least 1.
+  // Ingress checks in drop counter order. Every beat before the last counts 16 bytes and the
+  // last beat its enabled bytes, which must be bytes 0 to n-1 for some n of at least 1. More
+  // than 128 beats is a giant whatever the last beat holds.
   function int ingress_verdict(rsf_packet p);
     int bytes = 0;
     bit keep_bad = 0;
     int last = p.num_beats() - 1;
     for (int b = 0; b <= last; b++) begin
       bit [RSF_AXIS_KEEP_W-1:0] keep = p.beat_keep(b);
-      bytes += $countones(keep);
+      bytes += (b < last) ? RSF_AXIS_KEEP_W : $countones(keep);
       if (b < last && keep != '1) keep_bad = 1;
       if (b == last && (keep == 0 || ((17'(keep) + 17'd1) & 17'(keep)) != 0)) keep_bad = 1;
     end
     if (bytes < RSF_MIN_PKT_BYTES) return RSF_DROP_ING_RUNT;
-    if (bytes > RSF_MAX_PKT_BYTES) return RSF_DROP_ING_GIANT;
+    if (bytes > RSF_MAX_PKT_BYTES || last >= RSF_MAX_PKT_BYTES / RSF_AXIS_KEEP_W)
+      return RSF_DROP_ING_GIANT;
     if (keep_bad) return RSF_DROP_ING_TKEEP;
     if (p.dst >= ing_ep_count[p.src] || !ing_peer_en[p.src][p.dst] || p.dst == p.src)
       return RSF_DROP_ING_DEST;
