@@ -210,3 +210,42 @@ bind rsf_rob_wpipe rsf_rob_wpipe_sva u_wpipe_sva (
     .s3_valid  (s3_valid),
     .s3_state_q(s3_state_q)
 );
+
+// Stamp tables of the loss check around a restart of a source
+module rsf_rob_loss_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       peer_upd_valid,
+    input logic [3:0] peer_upd_peer,
+    input logic       peer_upd_restart,
+    input logic [3:0] table_write,
+    input logic [3:0] write_src
+);
+
+  logic [15:0] restarting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restarting_q <= '0;
+    else if (peer_upd_valid) restarting_q[peer_upd_peer] <= peer_upd_restart;
+  end
+
+  // From an accepted announcement to the source's first normal control cell
+  // no stamp of that source is kept, and in the announcement's own update
+  // cycle the forget wins over any write
+  a_no_stamp_while_restarting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |table_write |-> !restarting_q[write_src] &&
+      !(peer_upd_valid && peer_upd_restart && peer_upd_peer == write_src))
+  else $error("rsf_rob_loss stamp of source %0d written while it restarts", write_src);
+
+endmodule
+
+bind rsf_rob_loss rsf_rob_loss_sva u_loss_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .peer_upd_valid  (peer_upd_valid),
+    .peer_upd_peer   (peer_upd_peer),
+    .peer_upd_restart(peer_upd_restart),
+    .table_write     (table_write),
+    .write_src       (write_src)
+);

@@ -55,6 +55,10 @@ module rsf_spr_sva (
     input logic [511:0] load_payload,
     input logic [  3:0] tx_credit_avail,
     input logic [ 63:0] peer_rx_mask,
+    input logic         crd_peer_upd_valid,
+    input logic [  3:0] crd_peer_upd_peer,
+    input logic         crd_peer_upd_echoed,
+    input logic [  3:0] crd_peer_upd_open,
     input logic [  3:0] head_grant,
     input logic [  3:0] head_valid
 );
@@ -80,8 +84,28 @@ module rsf_spr_sva (
   logic [PrepToLoad-1:0][63:0] mask_history;
   logic [PrepToLoad-1:0][31:0] entry_history;
   logic [PrepToLoad-1:0]       locked_history;
+  logic [PrepToLoad-1:0][63:0] open_history;
+
+  // Planes open to credit cells per peer, set by an update whose echo
+  // matched and closed when the plane leaves the active mask
+  logic [63:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      for (int peer = 0; peer < 16; peer++) begin
+        logic [3:0] planes;
+        planes = open_q[4*peer+:4];
+        if (crd_peer_upd_valid && crd_peer_upd_echoed && crd_peer_upd_peer == 4'(peer))
+          planes = crd_peer_upd_open;
+        open_q[4*peer+:4] <= planes & spr_plane_active;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
+    open_history   <= {open_history[PrepToLoad-2:0], open_q};
     active_history <= {active_history[PrepToLoad-2:0], spr_plane_active};
     mask_history   <= {mask_history[PrepToLoad-2:0], peer_rx_mask};
     entry_history  <= {entry_history[PrepToLoad-2:0], cal_entry};
@@ -393,6 +417,11 @@ module rsf_spr_sva (
     a_close_plane :
     assert property (load[p] && ld_close |-> !active_history[PrepToLoad-1][p]);
 
+    // A credit cell goes only on a plane that was open toward its
+    // destination when it was judged
+    a_credit_on_open_plane :
+    assert property (load[p] && ld_credit |-> open_history[PrepToLoad-1][4*ld_voq[5:2]+p]);
+
     a_data_on_shared_plane :
     assert property (load[p] && (ld_credit || ld_sched) |->
                      active_history[PrepToLoad-1][p] &&
@@ -484,6 +513,10 @@ bind rsf_spr rsf_spr_sva u_spr_sva (
     .load_payload     (load_payload),
     .tx_credit_avail  (tx_credit_avail),
     .peer_rx_mask     (peer_rx_mask),
+    .crd_peer_upd_valid(crd_peer_upd_valid),
+    .crd_peer_upd_peer(crd_peer_upd_peer),
+    .crd_peer_upd_echoed(crd_peer_upd_echoed),
+    .crd_peer_upd_open(crd_peer_upd_open),
     .head_grant       (head_grant),
     .head_valid       (head_valid)
 );

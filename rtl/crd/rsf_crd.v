@@ -51,6 +51,9 @@ module rsf_crd (
     crd_peer_upd_peer,
     crd_peer_upd_rx_mask,
     crd_peer_upd_tx_mask,
+    crd_peer_upd_restart,
+    crd_peer_upd_echoed,
+    crd_peer_upd_open,
     crd_peer_lost,
     crd_win_upd_valid,
     crd_win_upd_win,
@@ -134,6 +137,9 @@ module rsf_crd (
   output wire [RSF_EP_W-1:0] crd_peer_upd_peer;
   output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_rx_mask;
   output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_tx_mask;
+  output wire crd_peer_upd_restart;
+  output wire crd_peer_upd_echoed;
+  output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_open;
   output wire [RSF_NUM_EP-1:0] crd_peer_lost;
   output wire crd_win_upd_valid;
   output wire [RSF_WIN_W-1:0] crd_win_upd_win;
@@ -473,6 +479,9 @@ module rsf_crd (
       .crd_peer_upd_peer   (crd_peer_upd_peer),
       .crd_peer_upd_rx_mask(crd_peer_upd_rx_mask),
       .crd_peer_upd_tx_mask(crd_peer_upd_tx_mask),
+      .crd_peer_upd_restart(crd_peer_upd_restart),
+      .crd_peer_upd_echoed (crd_peer_upd_echoed),
+      .crd_peer_upd_open   (crd_peer_upd_open),
       .crd_peer_lost       (crd_peer_lost),
       .lane_peer           (lane_peer),
       .src_lane_valid      (src_lane_valid),

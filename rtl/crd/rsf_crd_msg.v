@@ -31,6 +31,9 @@ module rsf_crd_msg (
     crd_peer_upd_peer,
     crd_peer_upd_rx_mask,
     crd_peer_upd_tx_mask,
+    crd_peer_upd_restart,
+    crd_peer_upd_echoed,
+    crd_peer_upd_open,
     crd_peer_lost,
     lane_peer,
     src_lane_valid,
@@ -105,6 +108,9 @@ module rsf_crd_msg (
   output wire [RSF_EP_W-1:0] crd_peer_upd_peer;
   output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_rx_mask;
   output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_tx_mask;
+  output wire crd_peer_upd_restart;
+  output wire crd_peer_upd_echoed;
+  output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_open;
   output wire [RSF_NUM_EP-1:0] crd_peer_lost;
   output wire [RSF_EP_W-1:0] lane_peer;
   output wire src_lane_valid;
@@ -134,10 +140,13 @@ module rsf_crd_msg (
   wire [               RSF_NUM_EP-1:0] peer_enabled;
   wire [             4*RSF_NUM_EP-1:0] peer_rx_mask_q;
   wire                                 refresh_tick;
+  wire [   RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
 
   // Transmit
   wire [         2*RSF_NUM_PLANES-1:0] masks_q;
   wire                                 masks_moved;
+  wire                                 active_gained;
+  wire [              RSF_EPOCH_W-1:0] mask_epoch_q;
   wire                                 was_quiet_q;
   wire [               RSF_NUM_EP-1:0] pend_q;
   reg  [               RSF_NUM_EP-1:0] pend_d;
@@ -173,7 +182,7 @@ module rsf_crd_msg (
   reg  [              RSF_PLANE_W-1:0] pick_next;
   wire [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_q;
   reg  [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_d;
-  wire [                          8:0] reg_err;
+  wire [                          9:0] reg_err;
 
 
   genvar e;
@@ -204,7 +213,13 @@ module rsf_crd_msg (
       .crd_peer_upd_peer   (crd_peer_upd_peer),
       .crd_peer_upd_rx_mask(crd_peer_upd_rx_mask),
       .crd_peer_upd_tx_mask(crd_peer_upd_tx_mask),
+      .crd_peer_upd_restart(crd_peer_upd_restart),
+      .crd_peer_upd_echoed (crd_peer_upd_echoed),
+      .crd_peer_upd_open   (crd_peer_upd_open),
       .crd_peer_lost       (crd_peer_lost),
+      .mask_epoch          (mask_epoch_q),
+      .open_planes         (spr_plane_active & masks_q[0+:RSF_NUM_PLANES]),
+      .echo_epoch_q        (echo_epoch_q),
       .peer_rx_mask_q      (peer_rx_mask_q),
       .refresh_tick        (refresh_tick),
       .lane_peer           (lane_peer),
@@ -253,7 +268,24 @@ module rsf_crd_msg (
       .err  (reg_err[2])
   );
 
-  assign masks_moved = masks_q != {spr_plane_rx_mask, spr_plane_active};
+  assign masks_moved   = masks_q != {spr_plane_rx_mask, spr_plane_active};
+
+  // Mask epoch, one step for every cycle in which the active planes gained
+  // one. While it holds, the active planes have only shrunk since any
+  // control cell that carried it.
+  assign active_gained = |(spr_plane_active & ~masks_q[0+:RSF_NUM_PLANES]);
+
+  rsf_preg #(
+      .WIDTH(RSF_EPOCH_W)
+  ) u_mask_epoch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (active_gained),
+      .d    (mask_epoch_q + 1'b1),
+      .q    (mask_epoch_q),
+      .err  (reg_err[9])
+  );
 
   // pending cells and spacing per peer
   assign taken = crd_ctl_valid && spr_ctl_ready;
@@ -483,7 +515,15 @@ module rsf_crd_msg (
   assign crd_ctl_valid = (tx_state_q == TxOffer);
   assign crd_ctl_peer = offer_peer;
   assign crd_ctl_plane_mask = offer_planes;
-  assign crd_ctl_payload = {{(RSF_CTL_BODY_W - BodyW) {1'b0}}, body_q};
+  // rsf_spr writes the transmit mask as it loads the cell, so the mask epoch
+  // is added here in that same cycle. The echo is the newest one we have.
+  assign crd_ctl_payload = {
+    {(RSF_CTL_BODY_W - BodyW) {1'b0}},
+    body_q[BodyW-1:RSF_CTL_MASK_EPOCH_HI+1],
+    mask_epoch_q,
+    echo_epoch_q[offer_peer*RSF_EPOCH_W+:RSF_EPOCH_W],
+    body_q[RSF_CTL_ECHO_EPOCH_LO-1:0]
+  };
 
   assign fsm_err = tx_bad;
   assign parity_err = |reg_err;

@@ -20,7 +20,13 @@ module rsf_crd_rx (
     crd_peer_upd_peer,
     crd_peer_upd_rx_mask,
     crd_peer_upd_tx_mask,
+    crd_peer_upd_restart,
+    crd_peer_upd_echoed,
+    crd_peer_upd_open,
     crd_peer_lost,
+    mask_epoch,
+    open_planes,
+    echo_epoch_q,
     peer_rx_mask_q,
     refresh_tick,
     lane_peer,
@@ -51,6 +57,7 @@ module rsf_crd_rx (
   localparam [RSF_TMO_W-1:0] RefreshMargin = 64;
   localparam [2:0] LostTicks = 3'd6;
   localparam [3:0] HoldTicks = 4'd9;
+  localparam integer UpdW = 3 + RSF_EP_W + 3 * RSF_NUM_PLANES;
 
   input wire clk;
   input wire rst_n;
@@ -69,7 +76,13 @@ module rsf_crd_rx (
   output wire [RSF_EP_W-1:0] crd_peer_upd_peer;
   output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_rx_mask;
   output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_tx_mask;
+  output wire crd_peer_upd_restart;
+  output wire crd_peer_upd_echoed;
+  output wire [RSF_NUM_PLANES-1:0] crd_peer_upd_open;
   output wire [RSF_NUM_EP-1:0] crd_peer_lost;
+  input wire [RSF_EPOCH_W-1:0] mask_epoch;
+  input wire [RSF_NUM_PLANES-1:0] open_planes;
+  output wire [RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
   output wire [4*RSF_NUM_EP-1:0] peer_rx_mask_q;
   output wire refresh_tick;
   output wire [RSF_EP_W-1:0] lane_peer;
@@ -88,57 +101,59 @@ module rsf_crd_rx (
   output wire tvec_err;
 
   // Ticks
-  wire [              RSF_TMO_W-1:0] refresh_tick_q;
-  wire [              RSF_TMO_W-1:0] refresh_level;
-  wire [              RSF_TMO_W-1:0] hold_tick_q;
-  wire                               hold_tick;
+  wire [             RSF_TMO_W-1:0] refresh_tick_q;
+  wire [             RSF_TMO_W-1:0] refresh_level;
+  wire [             RSF_TMO_W-1:0] hold_tick_q;
+  wire                              hold_tick;
 
   // Receive
-  wire                               rx_peer_ok;
-  wire                               rx_restart_bit;
-  wire [              RSF_SEQ_W-1:0] rx_newest;
-  wire                               rx_behind;
-  wire                               rx_equal;
-  wire                               rx_held;
-  wire                               rx_accept;
-  wire                               rx_first_restart;
-  wire                               stale_d;
-  wire [   RSF_NUM_EP*RSF_SEQ_W-1:0] newest_q;
-  reg  [   RSF_NUM_EP*RSF_SEQ_W-1:0] newest_d;
-  wire [             RSF_NUM_EP-1:0] known_q;
-  reg  [             RSF_NUM_EP-1:0] known_d;
-  wire [             RSF_NUM_EP-1:0] restarting_q;
-  reg  [             RSF_NUM_EP-1:0] restarting_d;
-  wire [           4*RSF_NUM_EP-1:0] hold_q;
-  reg  [           4*RSF_NUM_EP-1:0] hold_d;
-  wire [           3*RSF_NUM_EP-1:0] silent_q;
-  reg  [           3*RSF_NUM_EP-1:0] silent_d;
-  wire [             RSF_NUM_EP-1:0] lost_q;
-  reg  [             RSF_NUM_EP-1:0] lost_d;
-  reg  [             RSF_NUM_EP-1:0] unsync_d;
-  wire [             RSF_NUM_EP-1:0] unsync_q;
-  reg  [             RSF_NUM_EP-1:0] forget_d;
-  wire [             RSF_NUM_EP-1:0] forget_q;
-  reg  [           4*RSF_NUM_EP-1:0] peer_rx_mask_d;
-  wire [                 EntryW-1:0] entry_in;
-  wire [                 EntryW-1:0] entry_head;
-  wire                               entry_full;
-  wire                               entry_empty;
-  wire                               entry_pop;
-  wire [                        2:0] unused_entry_count;
-  wire [                        1:0] role_done_q;
-  wire [                        1:0] role_done_d;
-  wire [RSF_EP_W+2*RSF_NUM_PLANES:0] upd_q;
-  wire [RSF_EP_W+2*RSF_NUM_PLANES:0] upd_d;
+  wire                              rx_peer_ok;
+  wire                              rx_restart_bit;
+  wire [             RSF_SEQ_W-1:0] rx_newest;
+  wire                              rx_behind;
+  wire                              rx_equal;
+  wire                              rx_held;
+  wire                              rx_accept;
+  wire                              rx_first_restart;
+  wire                              stale_d;
+  wire [  RSF_NUM_EP*RSF_SEQ_W-1:0] newest_q;
+  reg  [  RSF_NUM_EP*RSF_SEQ_W-1:0] newest_d;
+  wire [            RSF_NUM_EP-1:0] known_q;
+  reg  [            RSF_NUM_EP-1:0] known_d;
+  wire [            RSF_NUM_EP-1:0] restarting_q;
+  reg  [            RSF_NUM_EP-1:0] restarting_d;
+  wire [          4*RSF_NUM_EP-1:0] hold_q;
+  reg  [          4*RSF_NUM_EP-1:0] hold_d;
+  wire [          3*RSF_NUM_EP-1:0] silent_q;
+  reg  [          3*RSF_NUM_EP-1:0] silent_d;
+  wire [            RSF_NUM_EP-1:0] lost_q;
+  reg  [            RSF_NUM_EP-1:0] lost_d;
+  reg  [            RSF_NUM_EP-1:0] unsync_d;
+  wire [            RSF_NUM_EP-1:0] unsync_q;
+  reg  [            RSF_NUM_EP-1:0] forget_d;
+  wire [            RSF_NUM_EP-1:0] forget_q;
+  reg  [          4*RSF_NUM_EP-1:0] peer_rx_mask_d;
+  wire [                EntryW-1:0] entry_in;
+  wire [                EntryW-1:0] entry_head;
+  wire                              entry_full;
+  wire                              entry_empty;
+  wire                              entry_pop;
+  wire [                       2:0] unused_entry_count;
+  wire [                       1:0] role_done_q;
+  wire [                       1:0] role_done_d;
+  reg  [RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_d;
+  wire                              rx_echo_match;
+  wire [                  UpdW-1:0] upd_q;
+  wire [                  UpdW-1:0] upd_d;
 
-  wire                               stale_cmp_err;
-  wire [                        7:0] reg_err;
+  wire                              stale_cmp_err;
+  wire [                       8:0] reg_err;
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                        3:0] unused_quiet_low;
-  wire [              RSF_SEQ_W-1:0] unused_stale_diff;
-  wire                               unused_stale_tv_done;
+  wire [                       3:0] unused_quiet_low;
+  wire [             RSF_SEQ_W-1:0] unused_stale_diff;
+  wire                              unused_stale_tv_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar c;
@@ -295,6 +310,30 @@ module rsf_crd_rx (
       .err  (reg_err[3])
   );
 
+  // Mask epoch of the newest cell accepted from each peer, sent back to it
+  always @* begin
+    echo_epoch_d = echo_epoch_q;
+    if (rx_accept) begin
+      echo_epoch_d[spr_ctl_rx_src*RSF_EPOCH_W+:RSF_EPOCH_W] =
+          spr_ctl_rx_payload[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W];
+    end
+    if (clear) begin
+      echo_epoch_d = {(RSF_EPOCH_W * RSF_NUM_EP) {1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_EPOCH_W * RSF_NUM_EP)
+  ) u_echo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (echo_epoch_d),
+      .q    (echo_epoch_q),
+      .err  (reg_err[8])
+  );
+
   assign crd_peer_lost = lost_q;
   assign unsync_mask   = unsync_q;
   assign forget_mask   = forget_q;
@@ -311,18 +350,27 @@ module rsf_crd_rx (
       .err  (reg_err[4])
   );
 
+  // A peer that echoes our current mask epoch has accepted a cell of ours
+  // whose transmit mask covers every plane that was active here since then.
+  // A plane gained in this very cycle is left out, since that cell may not
+  // have carried it.
+  assign rx_echo_match = spr_ctl_rx_payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] == mask_epoch;
+
   // Peer masks of every accepted cell. Source and masks are zeroed between
   // cells because the idle receive fields are unknown and would load X into
   // the parity.
   assign upd_d = rx_accept ? {
     1'b1,
+    rx_restart_bit,
+    rx_echo_match,
     spr_ctl_rx_src,
+    rx_echo_match ? open_planes : {RSF_NUM_PLANES{1'b0}},
     rx_restart_bit ? 4'hF : spr_ctl_rx_payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES],
     rx_restart_bit ? 4'hF : spr_ctl_rx_payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]
-  } : {(1 + RSF_EP_W + 2 * RSF_NUM_PLANES){1'b0}};
+  } : {UpdW{1'b0}};
 
   rsf_preg #(
-      .WIDTH(1 + RSF_EP_W + 2 * RSF_NUM_PLANES)
+      .WIDTH(UpdW)
   ) u_upd (
       .clk  (clk),
       .rst_n(rst_n),
@@ -333,8 +381,11 @@ module rsf_crd_rx (
       .err  (reg_err[5])
   );
 
-  assign crd_peer_upd_valid = upd_q[RSF_EP_W+2*RSF_NUM_PLANES];
-  assign crd_peer_upd_peer = upd_q[2*RSF_NUM_PLANES+:RSF_EP_W];
+  assign crd_peer_upd_valid = upd_q[UpdW-1];
+  assign crd_peer_upd_restart = upd_q[UpdW-2];
+  assign crd_peer_upd_echoed = upd_q[UpdW-3];
+  assign crd_peer_upd_peer = upd_q[3*RSF_NUM_PLANES+:RSF_EP_W];
+  assign crd_peer_upd_open = upd_q[2*RSF_NUM_PLANES+:RSF_NUM_PLANES];
   assign crd_peer_upd_rx_mask = upd_q[RSF_NUM_PLANES+:RSF_NUM_PLANES];
   assign crd_peer_upd_tx_mask = upd_q[0+:RSF_NUM_PLANES];
 

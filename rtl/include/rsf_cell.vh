@@ -61,6 +61,10 @@ localparam integer RSF_CTL_TXMASK_LO = 256 + 55;
 localparam integer RSF_CTL_CLOSE = 256 + 54;
 localparam integer RSF_CTL_UPMASK_HI = 256 + 53;
 localparam integer RSF_CTL_UPMASK_LO = 256 + 50;
+localparam integer RSF_CTL_MASK_EPOCH_HI = 256 + 49;
+localparam integer RSF_CTL_MASK_EPOCH_LO = 256 + 47;
+localparam integer RSF_CTL_ECHO_EPOCH_HI = 256 + 46;
+localparam integer RSF_CTL_ECHO_EPOCH_LO = 256 + 44;
 
 // Keepalive payload
 localparam integer RSF_KA_PLANE_HI = 1;

@@ -6,7 +6,8 @@
 // every plane that carries the source's traffic has delivered a stamp after
 // the given one, in which case a cell missing below that stamp is lost. The
 // stamps sit in one table per plane, so the answer comes two cycles after
-// the question.
+// the question. A restart announcement forgets the source's stamps, and no
+// stamp of that source is kept until its first normal control cell.
 module rsf_rob_loss (
     input  wire        clk,
     input  wire        rst_n,
@@ -24,6 +25,7 @@ module rsf_rob_loss (
     input  wire        peer_upd_valid,
     input  wire [ 3:0] peer_upd_peer,
     input  wire [ 3:0] peer_upd_tx_mask,
+    input  wire        peer_upd_restart,
     input  wire [ 3:0] plane_up,
     input  wire        query_valid,
     input  wire [ 3:0] query_src,
@@ -54,6 +56,12 @@ module rsf_rob_loss (
   wire    [               1:0] write_plane;
   wire    [           TsW-1:0] write_ts;
   wire                         write_valid;
+  wire                         write_held;
+  wire    [        Planes-1:0] table_write;
+  wire    [       Sources-1:0] restart_q;
+  reg     [       Sources-1:0] restart_d;
+  wire                         restart_err;
+  wire                         forget;
   wire    [    Planes*TsW-1:0] newest;
   wire    [        Planes-1:0] known;
   wire    [        Planes-1:0] table_single;
@@ -109,6 +117,32 @@ module rsf_rob_loss (
   assign write_src = data_valid ? data_src : queued[StampW-1-:4];
   assign write_plane = data_valid ? data_plane : queued[TsW+:2];
   assign write_ts = data_valid ? data_ts : queued[TsW-1:0];
+
+  // Sources between a restart announcement and their first normal control
+  // cell. The announcement forgets the source's stamps, and we write none
+  // until that cell, because a cell of the old life can still arrive and its
+  // stamp can read as later than anything of the new life.
+  always @* begin
+    restart_d = restart_q;
+    if (peer_upd_valid) begin
+      restart_d[peer_upd_peer] = peer_upd_restart;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(Sources)
+  ) u_restart (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (restart_d),
+      .q    (restart_q),
+      .err  (restart_err)
+  );
+
+  assign forget = peer_upd_valid & peer_upd_restart;
+  assign write_held = restart_q[write_src] | (forget & (peer_upd_peer == write_src));
 
   // The question waits for its stamps
   rsf_preg #(
@@ -170,6 +204,8 @@ module rsf_rob_loss (
   generate
     // newest stamp per (source, plane), one table per plane
     for (p = 0; p < Planes; p = p + 1) begin : g_table
+      assign table_write[p] = write_valid && !write_held && write_plane == p;
+
       rsf_rob_tab #(
           .DATA_W(TsW),
           .ADDR_W(6),
@@ -180,9 +216,11 @@ module rsf_rob_loss (
           .lat          (lat),
           .read_en      (query_valid),
           .read_addr    ({2'b00, query_src}),
-          .write_en     (write_valid && write_plane == p),
+          .write_en     (table_write[p]),
           .write_addr   ({2'b00, write_src}),
           .write_data   (write_ts),
+          .clear_en     (forget),
+          .clear_addr   ({2'b00, peer_upd_peer}),
           .read_data    (newest[p*TsW+:TsW]),
           .read_known   (known[p]),
           .read_single  (table_single[p]),
@@ -237,7 +275,7 @@ module rsf_rob_loss (
   assign ecc_single = check_valid_q & (|table_single);
   assign ecc_double_q = |table_double_q;
   assign tv_err = |add_err;
-  assign err = queue_err | wait_err | seen_err | (|table_err) | (|mask_err) |
+  assign err = queue_err | wait_err | seen_err | (|table_err) | (|mask_err) | restart_err |
                (queue_full & stamp_valid);
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -4,7 +4,8 @@
 // registered with it, and an uncorrectable error goes straight into a flag
 // flop, so the corrected word appears in the second cycle after the read
 // without a second syndrome tree in front of the user. A word that has never
-// been written since reset reads as zero, so no init walk is needed.
+// been written since reset, or was cleared since its last write, reads as
+// zero and not known, so no init walk is needed.
 module rsf_rob_tab #(
     parameter integer DATA_W = 24,
     parameter integer ADDR_W = 6,
@@ -18,6 +19,8 @@ module rsf_rob_tab #(
     input  wire              write_en,
     input  wire [ADDR_W-1:0] write_addr,
     input  wire [DATA_W-1:0] write_data,
+    input  wire              clear_en,
+    input  wire [ADDR_W-1:0] clear_addr,
     output wire [DATA_W-1:0] read_data,
     output wire              read_known,
     output wire              read_single,
@@ -166,11 +169,14 @@ module rsf_rob_tab #(
     end
   endgenerate
 
-  // words written since reset
+  // Words written since reset. A clear wins over a write to the same word.
   always @* begin
     written_d = written_q;
     if (write_en) begin
       written_d[write_addr] = 1'b1;
+    end
+    if (clear_en) begin
+      written_d[clear_addr] = 1'b0;
     end
   end
 

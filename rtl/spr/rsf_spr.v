@@ -4,8 +4,9 @@
 // data cells to rob and control cells to crd, each control cell with its
 // stamp to rob. Every control cell we send carries our receive, transmit and
 // up plane masks, and we send data to a peer only on planes in its receive
-// mask. A plane that leaves the active mask while up gets one close cell per
-// peer, which the receiver passes to rob alone.
+// mask. Credit cells also wait until the peer has confirmed our transmit
+// mask for the plane. A plane that leaves the active mask while up gets one
+// close cell per peer, which the receiver passes to rob alone.
 module rsf_spr (
     input  wire         clk,
     input  wire         rst_n,
@@ -54,6 +55,8 @@ module rsf_spr (
     input  wire [  3:0] crd_peer_upd_peer,
     input  wire [  3:0] crd_peer_upd_rx_mask,
     input  wire [  3:0] crd_peer_upd_tx_mask,
+    input  wire         crd_peer_upd_echoed,
+    input  wire [  3:0] crd_peer_upd_open,
     input  wire         crd_ctl_valid,
     input  wire [  3:0] crd_ctl_peer,
     input  wire [  3:0] crd_ctl_plane_mask,
@@ -186,9 +189,14 @@ module rsf_spr (
   wire    [     RSF_EP_W*Planes-1:0] close_peer;
   wire                               close_err;
 
-  // Peer receive masks
+  // Peer receive masks and the planes open to credit cells
   wire    [   RSF_NUM_EP*Planes-1:0] peer_rx_mask;
   wire    [          RSF_NUM_EP-1:0] peer_mask_err;
+  wire    [   RSF_NUM_EP*Planes-1:0] peer_open;
+  reg     [   RSF_NUM_EP*Planes-1:0] peer_open_d;
+  wire    [   RSF_NUM_EP*Planes-1:0] peer_credit_mask;
+  wire                               peer_open_err;
+  integer                            peer_index;
 
   // Receive heads
   wire    [              Planes-1:0] head_valid;
@@ -363,6 +371,7 @@ module rsf_spr (
       .tx_ka_due         (tx_ka_due),
       .rx_quiet          (rx_quiet),
       .peer_rx_mask      (peer_rx_mask),
+      .peer_credit_mask  (peer_credit_mask),
       .data_refused      (data_refused),
       .spr_pop_valid     (spr_pop_valid),
       .spr_pop_voq       (spr_pop_voq),
@@ -716,6 +725,34 @@ module rsf_spr (
     end
   endgenerate
 
+  // A plane opens to a peer's credit cells once rsf_crd reports that the
+  // peer counts it in our transmit mask, and closes when it leaves the
+  // active mask. Before that, the peer's loss rule would not wait for a
+  // credit cell sitting on the plane.
+  always @* begin
+    peer_open_d = peer_open;
+    for (peer_index = 0; peer_index < RSF_NUM_EP; peer_index = peer_index + 1) begin
+      if (crd_peer_upd_valid && crd_peer_upd_echoed && (crd_peer_upd_peer == peer_index[3:0])) begin
+        peer_open_d[Planes*peer_index+:Planes] = crd_peer_upd_open;
+      end
+      peer_open_d[Planes*peer_index+:Planes] = peer_open_d[Planes*peer_index+:Planes] & plane_active;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_EP * Planes)
+  ) u_peer_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (sm_latent),
+      .en   (1'b1),
+      .d    (peer_open_d),
+      .q    (peer_open),
+      .err  (peer_open_err)
+  );
+
+  assign peer_credit_mask = peer_rx_mask & peer_open;
+
   // Each grant is recorded for a cycle, so the events and the keepalive
   // check start from flops instead of from the arbiter. The keepalive count
   // is zeroed without a grant because the idle head data is unknown and
@@ -778,8 +815,8 @@ module rsf_spr (
   assign spr_chk[RSF_CHK_PARITY] = sel_err | arb_err | out_err | event_err | plane_err | judge_err |
                                    granted_err | (|tx_err) |
                                    (|rx_err) | (|health_parity_err) | (|ctl_seq_err) |
-                                   (|peer_mask_err) | send_time_err | close_err | kept_err |
-                                   refused_err;
+                                   (|peer_mask_err) | peer_open_err | send_time_err | close_err |
+                                   kept_err | refused_err;
   assign spr_chk[RSF_CHK_FSM] = |health_fsm_err;
   assign spr_chk[RSF_CHK_TVEC] = 1'b0;
   assign spr_chk[RSF_CHK_RELCMP] = 1'b0;

@@ -22,7 +22,7 @@ module rsf_spr_credit (
     input  wire [ 5:0] crd_go_len,
     input  wire        crd_quiet,
     input  wire [ 3:0] plane_active,
-    input  wire [63:0] peer_rx_mask,
+    input  wire [63:0] peer_credit_mask,
     input  wire        take_data,
     output wire        spr_go_valid,
     output wire [ 5:0] spr_go_voq,
@@ -82,7 +82,7 @@ module rsf_spr_credit (
       gc_voq[class_index] = (csr_class_mode[RSF_MODE_W*(class_index%RSF_NUM_CLASSES)+:RSF_MODE_W] ==
                              RSF_MODE_GC);
       dest_reachable[class_index] =
-          |(peer_rx_mask[RSF_NUM_PLANES*(class_index/RSF_NUM_CLASSES)+:RSF_NUM_PLANES] &
+          |(peer_credit_mask[RSF_NUM_PLANES*(class_index/RSF_NUM_CLASSES)+:RSF_NUM_PLANES] &
             plane_active);
       granted_voq[class_index] = go_granted && (go_voq_q == class_index[RSF_VOQ_W-1:0]);
     end

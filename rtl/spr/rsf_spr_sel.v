@@ -43,6 +43,7 @@ module rsf_spr_sel (
     input  wire [ 3:0] tx_ka_due,
     input  wire [ 3:0] rx_quiet,
     input  wire [63:0] peer_rx_mask,
+    input  wire [63:0] peer_credit_mask,
     input  wire        data_refused,
     output wire        spr_pop_valid,
     output wire [ 5:0] spr_pop_voq,
@@ -293,13 +294,14 @@ module rsf_spr_sel (
   assign prep_sched_path = plane_active[prep_plane] && peer_rx_mask[{entry_dest, prep_plane}];
 
   assign pkt_dest = pkt_voq_q[RSF_VOQ_W-1:RSF_CLASS_W];
-  assign prep_data = pkt_active_q && plane_active[prep_plane] && peer_rx_mask[{pkt_dest, prep_plane}];
+  assign prep_data = pkt_active_q && plane_active[prep_plane] &&
+                     peer_credit_mask[{pkt_dest, prep_plane}];
 
   // A cell refused in the decision cycle itself is in the third stage now,
   // so we judge its path unless a cell is kept already
   assign kept_path_dest = kept_valid_q ? kept_voq_q[RSF_VOQ_W-1:RSF_CLASS_W] :
                           stage_s3[RSF_SEQ_W+RSF_CLASS_W+:RSF_EP_W];
-  assign prep_kept = plane_active[prep_plane] && peer_rx_mask[{kept_path_dest, prep_plane}];
+  assign prep_kept = plane_active[prep_plane] && peer_credit_mask[{kept_path_dest, prep_plane}];
 
   rsf_preg #(
       .WIDTH(PrepW)
@@ -454,7 +456,7 @@ module rsf_spr_sel (
       .crd_go_len      (crd_go_len),
       .crd_quiet       (crd_quiet),
       .plane_active    (plane_active),
-      .peer_rx_mask    (peer_rx_mask),
+      .peer_credit_mask(peer_credit_mask),
       .take_data       (take_next),
       .spr_go_valid    (spr_go_valid),
       .spr_go_voq      (spr_go_voq),

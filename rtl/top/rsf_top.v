@@ -175,6 +175,9 @@ module rsf_top (
   wire [                      RSF_EP_W-1:0] crd_peer_upd_peer;
   wire [                RSF_NUM_PLANES-1:0] crd_peer_upd_rx_mask;
   wire [                RSF_NUM_PLANES-1:0] crd_peer_upd_tx_mask;
+  wire                                      crd_peer_upd_restart;
+  wire                                      crd_peer_upd_echoed;
+  wire [                RSF_NUM_PLANES-1:0] crd_peer_upd_open;
   wire [                    RSF_NUM_EP-1:0] crd_peer_lost;
   wire                                      crd_win_upd_valid;
   wire [                     RSF_WIN_W-1:0] crd_win_upd_win;
@@ -356,6 +359,8 @@ module rsf_top (
       .crd_peer_upd_peer   (crd_peer_upd_peer),
       .crd_peer_upd_rx_mask(crd_peer_upd_rx_mask),
       .crd_peer_upd_tx_mask(crd_peer_upd_tx_mask),
+      .crd_peer_upd_echoed (crd_peer_upd_echoed),
+      .crd_peer_upd_open   (crd_peer_upd_open),
       .crd_ctl_valid       (crd_ctl_valid),
       .crd_ctl_peer        (crd_ctl_peer),
       .crd_ctl_plane_mask  (crd_ctl_plane_mask),
@@ -443,6 +448,9 @@ module rsf_top (
       .crd_peer_upd_peer     (crd_peer_upd_peer),
       .crd_peer_upd_rx_mask  (crd_peer_upd_rx_mask),
       .crd_peer_upd_tx_mask  (crd_peer_upd_tx_mask),
+      .crd_peer_upd_restart  (crd_peer_upd_restart),
+      .crd_peer_upd_echoed   (crd_peer_upd_echoed),
+      .crd_peer_upd_open     (crd_peer_upd_open),
       .crd_peer_lost         (crd_peer_lost),
       .crd_win_upd_valid     (crd_win_upd_valid),
       .crd_win_upd_win       (crd_win_upd_win),
@@ -488,6 +496,7 @@ module rsf_top (
       .crd_peer_upd_peer   (crd_peer_upd_peer),
       .crd_peer_upd_rx_mask(crd_peer_upd_rx_mask),
       .crd_peer_upd_tx_mask(crd_peer_upd_tx_mask),
+      .crd_peer_upd_restart(crd_peer_upd_restart),
       .crd_win_upd_valid   (crd_win_upd_valid),
       .crd_win_upd_win     (crd_win_upd_win),
       .crd_win_upd_limit   (crd_win_upd_limit),
