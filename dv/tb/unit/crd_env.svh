@@ -151,7 +151,22 @@ class crd_env;
   bit lost_prev[RSF_NUM_EP];
   int rx_mask_seen[RSF_NUM_EP];
   int tx_mask_seen[RSF_NUM_EP];
+  bit restart_seen[RSF_NUM_EP];
   int peer_upds;
+
+  // Mask epoch of the unit and the echoes in both directions, modelled at
+  // every clock edge. A peer echoes the epoch of the newest unit cell it got.
+  int mask_epoch_model;
+  bit [3:0] active_model;
+  int echo_model[RSF_NUM_EP];
+  int echo_to_unit[RSF_NUM_EP];
+  int rx_peer;
+  int rx_echo_field;
+  int rx_epoch_field;
+  bit upd_echoed_exp;
+  bit [3:0] upd_open_exp;
+  int opens_seen;
+  bit tracking;
   int ecc2_seen;
   bit ecc_expected;
 
@@ -241,7 +256,14 @@ class crd_env;
       lost_prev[p] = 0;
       rx_mask_seen[p] = 15;
       tx_mask_seen[p] = 15;
+      restart_seen[p] = 0;
+      echo_model[p] = 0;
+      echo_to_unit[p] = 0;
     end
+    mask_epoch_model = 0;
+    active_model = '0;
+    rx_peer = -1;
+    opens_seen = 0;
     free_ptr = 0;
     spray_min = 4;
     fill_idle = 0;
@@ -321,6 +343,7 @@ class crd_env;
     f.peer = peer;
     f.seq = seq;
     f.payload = payload;
+    f.payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(echo_to_unit[peer]);
     to_dut.push_back(f);
   endfunction
 
@@ -378,6 +401,8 @@ class crd_env;
       last_accept[p] = cycle;
       rx_mask_seen[p] = 15;
       tx_mask_seen[p] = 15;
+      restart_seen[p] = 1;
+      note_accept(f);
       unsync_peer(p, 0);
       return;
     end
@@ -392,8 +417,39 @@ class crd_env;
     last_accept[p] = cycle;
     rx_mask_seen[p] = m.rx_mask;
     tx_mask_seen[p] = m.tx_mask;
+    restart_seen[p] = 0;
+    note_accept(f);
     apply_lanes(p, m);
   endfunction
+
+  // The unit takes the cell at the coming edge
+  function void note_accept(crd_flight f);
+    rx_peer = f.peer;
+    rx_echo_field = int'(f.payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W]);
+    rx_epoch_field = int'(f.payload[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W]);
+  endfunction
+
+  // Mask epoch, echoes and the open planes of the next peer update
+  task track_epochs();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        mask_epoch_model = 0;
+        active_model = '0;
+        rx_peer = -1;
+        foreach (echo_model[p]) echo_model[p] = 0;
+      end else begin
+        if (rx_peer >= 0) begin
+          upd_echoed_exp = rx_echo_field == mask_epoch_model;
+          upd_open_exp = upd_echoed_exp ? vif.spr_plane_active & active_model : '0;
+          echo_model[rx_peer] = rx_epoch_field;
+          rx_peer = -1;
+        end
+        if ((vif.spr_plane_active & ~active_model) != 0) mask_epoch_model = (mask_epoch_model + 1) % 8;
+        active_model = vif.spr_plane_active;
+      end
+    end
+  endtask
 
   // Restart or loss of a peer: its windows and the flows toward it lose their
   // sync. After a loss a window keeps the epoch it applied.
@@ -635,6 +691,13 @@ class crd_env;
           int'(vif.crd_peer_upd_tx_mask) != tx_mask_seen[p])
         fail($sformatf("peer %0d masks %b/%b, its cell carried %b/%b", p, vif.crd_peer_upd_rx_mask,
                        vif.crd_peer_upd_tx_mask, 4'(rx_mask_seen[p]), 4'(tx_mask_seen[p])));
+      if (vif.crd_peer_upd_restart != restart_seen[p])
+        fail($sformatf("peer %0d update with restart %0d, its cell had %0d", p, vif.crd_peer_upd_restart,
+                       restart_seen[p]));
+      if (vif.crd_peer_upd_echoed != upd_echoed_exp || vif.crd_peer_upd_open != upd_open_exp)
+        fail($sformatf("peer %0d update with echo match %0d and open planes %b, expected %0d and %b", p,
+                       vif.crd_peer_upd_echoed, vif.crd_peer_upd_open, upd_echoed_exp, upd_open_exp));
+      if (vif.crd_peer_upd_echoed) opens_seen++;
     end
     for (int p = 0; p < RSF_NUM_EP; p++) begin
       bit lost = vif.crd_peer_lost[p];
@@ -807,6 +870,9 @@ class crd_env;
     bit quiet = vif.crd_quiet;
     m.unpack(vif.crd_ctl_payload);
     takes++;
+    if (m.mask_epoch != mask_epoch_model || m.echo_epoch != echo_model[p])
+      fail($sformatf("control cell to peer %0d with mask epoch %0d and echo %0d, expected %0d and %0d", p,
+                     m.mask_epoch, m.echo_epoch, mask_epoch_model, echo_model[p]));
 
     if (!peer_enabled(p)) fail($sformatf("control cell to disabled peer %0d", p));
     if (vif.crd_ctl_plane_mask == 0 || (vif.crd_ctl_plane_mask & ~plane_active) != 0)
@@ -943,6 +1009,7 @@ class crd_env;
     for (int k = to_peer.size() - 1; k >= 0; k--)
       if (to_peer[k].due <= cycle) begin
         peers[to_peer[k].peer].receive(to_peer[k].seq, to_peer[k].payload);
+        echo_to_unit[to_peer[k].peer] = int'(to_peer[k].payload[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W]);
         to_peer.delete(k);
       end
     for (int k = dat_due.size() - 1; k >= 0; k--)
@@ -1089,6 +1156,12 @@ class crd_env;
   task reset_and_enable(int idle);
     vif.rst_n = 0;
     vif.csr_enable = 0;
+    if (!tracking) begin
+      tracking = 1;
+      fork
+        track_epochs();
+      join_none
+    end
     vif.csr_ep_id = RSF_EP_W'(ep_id);
     vif.csr_ep_count = RSF_EPCNT_W'(ep_count);
     vif.csr_peer_en = peer_en;

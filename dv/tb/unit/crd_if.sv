@@ -69,6 +69,9 @@ interface crd_if (
   logic [  3:0] crd_peer_upd_peer;
   logic [  3:0] crd_peer_upd_rx_mask;
   logic [  3:0] crd_peer_upd_tx_mask;
+  logic         crd_peer_upd_restart;
+  logic         crd_peer_upd_echoed;
+  logic [  3:0] crd_peer_upd_open;
   logic [ 15:0] crd_peer_lost;
   logic         crd_win_upd_valid;
   logic [  5:0] crd_win_upd_win;

@@ -13,11 +13,15 @@ class crd_msg;
   bit restart;
   int rx_mask;
   int tx_mask;
+  int mask_epoch;
+  int echo_epoch;
 
   function new();
     restart = 0;
     rx_mask = 15;
     tx_mask = 15;
+    mask_epoch = 0;
+    echo_epoch = 0;
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       req_valid[c] = 0;
       req_sync[c] = 0;
@@ -55,6 +59,8 @@ class crd_msg;
     p[RSF_CTL_RESTART] = restart;
     p[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES] = RSF_NUM_PLANES'(rx_mask);
     p[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES] = RSF_NUM_PLANES'(tx_mask);
+    p[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(mask_epoch);
+    p[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(echo_epoch);
     return p;
   endfunction
 
@@ -75,6 +81,8 @@ class crd_msg;
     restart = p[RSF_CTL_RESTART];
     rx_mask = int'(p[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES]);
     tx_mask = int'(p[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]);
+    mask_epoch = int'(p[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W]);
+    echo_epoch = int'(p[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W]);
   endfunction
 endclass
 

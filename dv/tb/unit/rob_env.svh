@@ -26,6 +26,7 @@ class rob_env;
   bit drop_next[RSF_NUM_PLANES];
   logic [3:0] tx_mask[RSF_NUM_EP];
   int peer_q[$];
+  bit peer_restart_q[$];
   bit check_chk;
   int now;
   bit muted;
@@ -220,6 +221,21 @@ class rob_env;
   function void announce(int src, logic [3:0] mask);
     tx_mask[src] = mask;
     peer_q.push_back(src);
+    peer_restart_q.push_back(0);
+  endfunction
+
+  // A restart announcement of the source, which stands for all planes
+  function void announce_restart(int src);
+    tx_mask[src] = 4'hF;
+    peer_q.push_back(src);
+    peer_restart_q.push_back(1);
+  endfunction
+
+  // A control stamp of the source queued on one plane, with a stamp of its own
+  function void queue_stamp(int src, int plane, int ts);
+    plane_q[plane].push_back(-1 - stamp_src.size());
+    stamp_src.push_back(src);
+    stamp_ts.push_back(ts & 24'hFF_FFFF);
   endfunction
 
   // Sync of window w by the credit unit, sent when no other is outstanding
@@ -541,6 +557,7 @@ class rob_env;
       vif.crd_peer_upd_peer = RSF_EP_W'(src);
       vif.crd_peer_upd_tx_mask = tx_mask[src];
       vif.crd_peer_upd_rx_mask = 4'hF;
+      vif.crd_peer_upd_restart = peer_restart_q.pop_front();
     end
 
     // control cells carry stamps of every source on every live plane
@@ -662,6 +679,7 @@ class rob_env;
     vif.crd_peer_upd_peer = '0;
     vif.crd_peer_upd_rx_mask = '1;
     vif.crd_peer_upd_tx_mask = '1;
+    vif.crd_peer_upd_restart = 0;
     vif.crd_win_upd_valid = 0;
     vif.crd_win_upd_win = '0;
     vif.crd_win_upd_limit = '0;

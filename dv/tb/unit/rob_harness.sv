@@ -28,6 +28,7 @@ module rob_harness (
       .crd_peer_upd_peer   (bus.crd_peer_upd_peer),
       .crd_peer_upd_rx_mask(bus.crd_peer_upd_rx_mask),
       .crd_peer_upd_tx_mask(bus.crd_peer_upd_tx_mask),
+      .crd_peer_upd_restart(bus.crd_peer_upd_restart),
       .crd_win_upd_valid   (bus.crd_win_upd_valid),
       .crd_win_upd_win     (bus.crd_win_upd_win),
       .crd_win_upd_limit   (bus.crd_win_upd_limit),

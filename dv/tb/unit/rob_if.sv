@@ -26,6 +26,7 @@ interface rob_if (
   logic [  3:0] crd_peer_upd_peer;
   logic [  3:0] crd_peer_upd_rx_mask;
   logic [  3:0] crd_peer_upd_tx_mask;
+  logic         crd_peer_upd_restart;
   logic         crd_win_upd_valid;
   logic [  5:0] crd_win_upd_win;
   logic [ 11:0] crd_win_upd_limit;

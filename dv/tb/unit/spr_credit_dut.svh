@@ -38,7 +38,7 @@ rsf_spr_credit dut (
     .crd_go_len      (go_len),
     .crd_quiet       (1'b0),
     .plane_active    (4'hF),
-    .peer_rx_mask    ({64{1'b1}}),
+    .peer_credit_mask({64{1'b1}}),
     .take_data       (take_data),
     .spr_go_valid    (go_valid),
     .spr_go_voq      (go_voq),

@@ -54,6 +54,9 @@ module tb_spr_restart;
   logic [  3:0] spr_plane_up;
   logic [  4:0] spr_drop_evt;
   logic [  6:0] spr_chk;
+  logic         upd_valid;
+  logic         upd_echoed;
+  logic [  3:0] upd_open;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  3:0] spr_plane_rx_mask;
@@ -126,10 +129,12 @@ module tb_spr_restart;
       .crd_voq_elig        (crd_voq_elig),
       .crd_voq_more        (64'h0),
       .crd_quiet           (1'b0),
-      .crd_peer_upd_valid  (1'b0),
-      .crd_peer_upd_peer   (4'd0),
+      .crd_peer_upd_valid  (upd_valid),
+      .crd_peer_upd_peer   (Peer),
       .crd_peer_upd_rx_mask(4'hF),
       .crd_peer_upd_tx_mask(4'hF),
+      .crd_peer_upd_echoed (upd_echoed),
+      .crd_peer_upd_open   (upd_open),
       .crd_ctl_valid       (crd_ctl_valid),
       .crd_ctl_peer        (Peer),
       .crd_ctl_plane_mask  (4'b0001),
@@ -318,6 +323,26 @@ module tb_spr_restart;
     end
   end
 
+  // Updates from the peer's control cells. Unless a test drives them, the
+  // peer confirms our transmit mask in every cycle, so its credit cells may
+  // take plane 0 as soon as the plane is active.
+  logic       upd_auto = 1'b1;
+  logic       upd_pulse = 1'b0;
+  logic       upd_pulse_echoed = 1'b0;
+  logic [3:0] upd_pulse_open = 4'h0;
+
+  always_comb begin
+    if (upd_auto) begin
+      upd_valid  = 1'b1;
+      upd_echoed = 1'b1;
+      upd_open   = 4'hF;
+    end else begin
+      upd_valid  = upd_pulse;
+      upd_echoed = upd_pulse_echoed;
+      upd_open   = upd_pulse_open;
+    end
+  end
+
   // Counts of the load stage and the scheduled slots of plane 0
   int refused = 0;
   int credit_refused = 0;
@@ -379,6 +404,62 @@ module tb_spr_restart;
     wait_up(1'b1);
     csr_ka_period = 16'(period);
     cycles(60);
+  endtask
+
+  task automatic peer_update(logic echoed, logic [3:0] open);
+    upd_pulse        = 1'b1;
+    upd_pulse_echoed = echoed;
+    upd_pulse_open   = open;
+    @(negedge clk);
+    upd_pulse = 1'b0;
+  endtask
+
+  function automatic int credits_since(longint start);
+    int count = 0;
+    foreach (wire_cells[i])
+    if (wire_cells[i].kind == KindCredit && wire_cells[i].start >= start) count++;
+    return count;
+  endfunction
+
+  // Credit cells take plane 0 only once the peer has confirmed it in our
+  // transmit mask, and after the plane has been down only once the peer
+  // confirms it again. Every credit cell popped is still sent.
+  task automatic run_open_plane();
+    longint up_at;
+    voq_nonempty[Voq] = 1'b1;
+    go_on = 1'b1;
+    cycles(1500);
+    if (credits_since(0) != 0) fail("credit cell sent before the peer confirmed plane 0");
+    peer_update(1'b0, 4'hF);
+    cycles(500);
+    if (credits_since(0) != 0) fail("credit cell sent after an update whose echo did not match");
+    peer_update(1'b1, 4'b1110);
+    cycles(500);
+    if (credits_since(0) != 0) fail("credit cell sent on a plane the peer has not confirmed");
+    peer_update(1'b1, 4'hF);
+    cycles(1000);
+    if (credits_since(0) == 0) fail("no credit cell after the peer confirmed plane 0");
+
+    // plane 0 goes down and comes back
+    cut = 1'b1;
+    wait_up(1'b0);
+    cycles(40);
+    cut = 1'b0;
+    wait_up(1'b1);
+    up_at = cycle;
+    cycles(1500);
+    if (credits_since(up_at) != 0)
+      fail("credit cell on plane 0 after its return, before a new confirmation");
+    peer_update(1'b1, 4'hF);
+    cycles(1000);
+    if (credits_since(up_at) == 0) fail("no credit cell after the peer confirmed plane 0 again");
+
+    go_on = 1'b0;
+    cycles(300);
+    $display("%0d credit cells popped, %0d sent, %0d after the plane came back", credit_pops,
+             credits_since(0), credits_since(up_at));
+    if (credits_since(0) != credit_pops)
+      fail($sformatf("%0d credit cells popped but %0d sent", credit_pops, credits_since(0)));
   endtask
 
   // Every control cell that crd sees taken is on the wire once, in order,
@@ -528,6 +609,7 @@ module tb_spr_restart;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=<name> given");
     rst_n          = 1'b0;
+    upd_auto       = test_name != "spr_restart_open_plane";
     cut            = 1'b0;
     csr_ka_period  = BringupPeriod;
     csr_ka_timeout = 16'(TimeoutBase);
@@ -543,9 +625,10 @@ module tb_spr_restart;
       "spr_restart_sched": run_sched();
       "spr_restart_keepalive": run_keepalive();
       "spr_restart_mode_hold": run_mode_hold();
+      "spr_restart_open_plane": run_open_plane();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
-    if (refused == 0) fail("no load was refused");
+    if (refused == 0 && test_name != "spr_restart_open_plane") fail("no load was refused");
     finish_test();
   end
 
