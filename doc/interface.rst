@@ -400,7 +400,18 @@ bits 64c+63:64c, and the endpoint fields in lane 4. Bits 495:320 are zero.
    * - 309:306
      - ``up_mask``
      - Planes that are up at this endpoint
-   * - 305:256
+   * - 305:303
+     - ``mask_epoch``
+     - Number of cycles, modulo 8, in which this endpoint's active planes
+       gained a plane, sampled in the cycle the cell is loaded, like
+       ``tx_mask``
+   * - 302:300
+     - ``echo_epoch``
+     - ``mask_epoch`` of the newest control cell accepted from the peer,
+       announcements included. It is 0 after reset and while the endpoint
+       is disabled, until one is accepted. Zero in a close cell, where the
+       receiver ignores it
+   * - 299:256
      - reserved
      - Zero
 
@@ -815,14 +826,38 @@ taken out, plane 3 carries the three close cells in its next three slots
 that have a link credit.
 
 A peer's receive mask is the ``rx_mask`` of the newest control cell accepted
-from it, all ones until then. Credit cells and scheduled cells go to a peer
-only on planes that are active here and set in its receive mask. A control
-cell does too, unless the peer's mask shares no active plane with ours, in
-which case it may use any active plane in the mask that rsf_crd gives it.
+from it, all ones until then. Scheduled cells go to a peer only on planes that
+are active here and set in its receive mask. A control cell does too, unless
+the peer's mask shares no active plane with ours, in which case it may use any
+active plane in the mask that rsf_crd gives it. Credit cells go only on those
+planes that are also open toward the peer.
+
+A plane is open toward a peer once the peer has shown that it counts the plane
+in our transmit mask, because its loss rule only waits for such planes
+(`Resequencing and egress`_). ``mask_epoch`` steps in the cycle after our
+active planes gain a plane, so while it holds, the active planes have only
+shrunk since any control cell that carried it. When we accept a control cell
+from the peer whose ``echo_epoch`` equals our ``mask_epoch``, the peer has
+accepted a cell of ours whose ``tx_mask`` covers every plane active now. The
+planes open toward the peer then become those active both in that cycle and
+in the one before. A plane that leaves the active planes closes toward every
+peer. Nothing is open after reset, and a peer that has never echoed our epoch
+gets no credit cell. This adds no wait after a reset, because a flow needs a
+grant before its first credit cell, and the grant's control cell carries the
+echo. After a plane comes back, the wait is one control cell round trip, at
+most one ``REFRESH`` period and two plane latencies.
+
+For example, endpoint B sends credit packets to A on planes 0, 1 and 2 when
+plane 3 (200 cycles) comes back at B. B's ``mask_epoch`` steps from 5 to 6,
+and B queues a control cell with ``tx_mask`` 1111 to every peer. When that
+cell takes plane 3, A accepts it 200 cycles later and echoes 6 in its next
+control cell to B. Until that cell reaches B, B's credit cells to A stay on
+planes 0, 1 and 2, so none of them can sit on plane 3 while A's loss rule
+does not wait for plane 3.
 
 A credit packet is sent only after rsf_crd has charged it against the flow's
 limit. Among the VOQs that have a complete credit packet, that rsf_crd marks
-eligible and whose destination can be reached on some active plane, GC VOQs
+eligible and whose destination has a plane open toward it, GC VOQs
 go before BE VOQs, and round robin applies within each class of service. The
 packet's cells then take whichever slot of an allowed plane starts next, in
 sequence order, so a 6-cell packet on four planes is usually spread over
@@ -835,8 +870,8 @@ no BE packet is charged, unless the packet behind is known to lack credit.
 So a GC VOQ with an eligible packet always goes before a BE VOQ. rsf_ing
 finds the length behind a head only after the head's first cell has left,
 so a VOQ that sends packets of a few cells alone can still leave slots empty
-between them. A packet whose destination can no longer be reached waits
-until a plane comes back.
+between them. A packet whose destination has no open plane waits until one
+opens.
 
 A plane can go down between the choice of a cell and its start, and then
 the cell is not started on it. A credit cell is kept and takes the next slot
@@ -950,6 +985,14 @@ stamped after ``x``. Only send-time stamps are compared (24 bits, modulo
 by a pulse or a load, at either end, never changes a decision. The window
 then skips to the next present cell and marks a gap.
 
+Only stamps of the source's current life count. When we accept a restart
+announcement from a source, its stamps are forgotten on every plane, and none
+is taken in from it until we accept its first normal control cell. A plane
+with no stamp from the source has delivered nothing after ``x``. No cell of
+the old life arrives after that normal control cell, because the source sends
+nothing but announcements in its quiet period, which is at least twice the
+worst plane latency.
+
 A plane carries the source's traffic while it is up at this receiver and
 either set in the transmit mask the source last announced or draining. A
 plane starts draining when an accepted control cell takes it out of the
@@ -958,9 +1001,11 @@ draining when a close cell from that source arrives on it, when a later
 accepted control cell from the source sets it in the transmit mask or clears
 it in ``up_mask``, or when the plane goes down here. So a cell that is only
 queued on a slow plane that is up is never skipped, and neither are a
-source's last cells on a plane it takes out of its mask. A plane that goes
-down at the source is not drained, because the cells it holds count as lost
-(`Plane selection`_).
+source's last cells on a plane it takes out of its mask. A plane that joins
+the mask needs no such care, because the source sends credit cells on it
+only after we have accepted the control cell that sets it (`Plane
+selection`_). A plane that goes down at the source is not drained, because
+the cells it holds count as lost (`Plane selection`_).
 
 A close cell only ends a drain that has already started. The control cell
 that takes the plane out normally arrives first, because it travels on a
@@ -1730,6 +1775,10 @@ Changes from the architecture
 * ``TX_SCHED_MISS`` counts scheduled slots that could not be used. The cell
   stays queued, except a cell already popped for a slot whose plane restarts
   before its load, which is dropped at the source and counted there.
+* Credit cells go to a peer only on planes it has confirmed through
+  ``echo_epoch``, not on every plane in its receive mask. A plane that came
+  back would otherwise carry credit cells that the peer's loss rule does not
+  yet wait for.
 * Idle credit reclaim, peer loss, receive masks with rotating control cells,
   busy-plane keepalives with a free calendar slot in every 8, the one-cycle
   pulse tolerance with countdown reload, and the mode change hold are new.

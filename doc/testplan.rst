@@ -350,6 +350,12 @@ timeout, each read returns its own cell, and the drop counts match.
    * - The plane-order rule skips a lost cell early and keeps a cell that is
        only queued on a slow live plane.
      - ``rob_plane``
+   * - A source's last stamp on plane 2 before its restart reads as later than
+       every cell of its new life. After the announcement, the resync and the
+       first normal control cell, the new life's cells wait on plane 2 for
+       3,000 cycles and none is skipped. Losses on plane 1 afterwards are
+       still skipped by plane order.
+     - ``rob_restart_stamp``
    * - A cell that turns up after its window skipped it is dropped as behind
        the window, and its packet with it.
      - ``rob_behind``
@@ -428,6 +434,13 @@ expected values computed in the testbench.
        only a full hold apart.
      - ``spr_restart_ctrl``, ``spr_restart_sched``,
        ``spr_restart_keepalive``, ``spr_restart_mode_hold``
+   * - The same bench with credit traffic to a peer that has not confirmed
+       plane 0. No credit cell leaves until an update with a matching echo
+       opens plane 0. An update whose echo does not match, or one that leaves
+       plane 0 out, opens nothing. After the link restarts, plane 0 carries
+       no credit cell until the next confirmation, and every credit cell
+       popped is sent.
+     - ``spr_restart_open_plane``
    * - The go picker alone, with one GC and one BE VOQ that each hold twelve
        packets of 9 to 32 cells and all the credit they need. Every GC
        packet is charged while the one before it is sent, no slot is left
