@@ -6,7 +6,7 @@ module tb_top_restart_old_stamps;
   localparam int DEST = 0;
   localparam int SOURCE = 1;
   localparam int PLANE = 2;
-  localparam int ROUNDS = 5;
+  localparam int ROUNDS = 8;
   localparam int FAST_MIN = 20;
   localparam int FAST_MAX = 30;
   localparam int SLOW_MIN = 190;
@@ -33,13 +33,16 @@ module tb_top_restart_old_stamps;
   bit loading;
   rsf_packet queued[$];
 
+  function automatic void top_up();
+    while (tb_top.h.drv[SOURCE].queue.size() < QUEUE_DEPTH)
+    queued.push_back(tb_top.h.drv[SOURCE].send(DEST, $urandom_range(RSF_NUM_CLASSES - 1),
+                                               $urandom_range(MAX_LEN, MIN_LEN)));
+  endfunction
+
   initial begin
     wait (load_start);
     forever begin
-      if (loading)
-        while (tb_top.h.drv[SOURCE].queue.size() < QUEUE_DEPTH)
-        queued.push_back(tb_top.h.drv[SOURCE].send(DEST, $urandom_range(RSF_NUM_CLASSES - 1),
-                                                   $urandom_range(MAX_LEN, MIN_LEN)));
+      if (loading) top_up();
       tb_top.h.wait_cycles(16);
     end
   end
@@ -54,6 +57,7 @@ module tb_top_restart_old_stamps;
   // What the plane brings once it is back at the source
   bit returned;
   longint wide_at;
+  longint data_at;
   longint first_at;
   int first_stamp;
   int first_kind;
@@ -68,6 +72,7 @@ module tb_top_restart_old_stamps;
       if (plane != PLANE && h.kind == RSF_KIND_CTRL && wide_at < 0 &&
           !rx_payload[plane][RSF_CTL_CLOSE] && rx_payload[plane][RSF_CTL_TXMASK_LO+PLANE])
         wide_at = now;
+      if (plane != PLANE && h.kind == RSF_KIND_CREDIT && data_at < 0) data_at = now;
       if (plane == PLANE && first_at < 0) begin
         first_at = now;
         first_stamp = h.stamp;
@@ -144,6 +149,7 @@ module tb_top_restart_old_stamps;
     longint kill_at;
     longint release_cycle;
     longint start;
+    longint exposed;
     bit [3:0] up;
     int old_stamp;
     bit old_valid;
@@ -186,7 +192,9 @@ module tb_top_restart_old_stamps;
     tb_top.h.wait_planes(SOURCE, NARROW, UP_LIMIT);
     tb_top.h.wait_cycles(THREE_PLANE_RUN);
 
-    // plane 2 returns to the source, slow
+    // the source goes idle, and plane 2 returns to it slow
+    loading = 0;
+    drain();
     if (!old_valid || early_cells != 0)
       tb_top.h.sb.error($sformatf("round %0d: ep%0d has %0d cells on plane %0d since its reset, and %s stamp before it",
                                   round, DEST, early_cells, PLANE, old_valid ? "a" : "no"));
@@ -195,10 +203,18 @@ module tb_top_restart_old_stamps;
     tb_top.h.plane[PLANE].lat_min = SLOW_MIN;
     tb_top.h.plane[PLANE].lat_max = SLOW_MAX;
     wide_at = -1;
+    data_at = -1;
     first_at = -1;
     plane_cells = 0;
     returned = 1;
     tb_top.h.plane[PLANE].revive_link(SOURCE);
+
+    // Full load again once the wider tx_mask has reached the destination on a fast plane, so
+    // that the data on plane 2 follows the mask
+    start = tb_top.h.cycle;
+    while (wide_at < 0 && first_at < 0 && tb_top.h.cycle - start < UP_LIMIT) tb_top.h.wait_cycles(1);
+    loading = 1;
+    top_up();
     tb_top.h.wait_planes(SOURCE, ALL_PLANES, UP_LIMIT);
     tb_top.h.write_reg(SOURCE, RSF_REG_INT_STATUS, '1);
     tb_top.h.wait_cycles(AFTER_RETURN);
@@ -226,9 +242,16 @@ module tb_top_restart_old_stamps;
     total_packets += packets;
     total_lost += lost;
 
-    $display("round %0d: ep%0d newest stamp from ep%0d on plane %0d was %06x from the old life, first new cell (kind %0d) arrived at cycle %0d stamped %06x, wider tx_mask arrived on another plane at cycle %0d, %0d credit cells on plane %0d",
-             round, DEST, SOURCE, PLANE, old_stamp, first_kind, first_at, first_stamp, wide_at,
-             plane_cells, PLANE);
+    // Cycles in which the destination had the wider mask, new data above a cell on plane 2, and
+    // only the old stamp from plane 2
+    exposed = wide_at < 0 || data_at < 0 || first_at < 0 ? 0 :
+        first_at - (wide_at > data_at ? wide_at : data_at);
+    if (exposed < 0) exposed = 0;
+    if (exposed > 0) exposed_rounds++;
+    $display("round %0d: ep%0d newest stamp from ep%0d on plane %0d was %06x from the old life, first new cell (kind %0d) arrived at cycle %0d stamped %06x",
+             round, DEST, SOURCE, PLANE, old_stamp, first_kind, first_at, first_stamp);
+    $display("round %0d: wider tx_mask arrived on another plane at cycle %0d, first new data at %0d, %0d cycles exposed, %0d credit cells on plane %0d",
+             round, wide_at, data_at, exposed, plane_cells, PLANE);
     $display("round %0d: %0d packets of the new life, %0d delivered, %0d lost, %0d lost in a dead plane, ROB_WINDOW +%0d, RSM_GAP +%0d",
              round, packets, delivered, lost, plane_lost, window_end - window_base,
              gap_end - gap_base);
@@ -240,7 +263,6 @@ module tb_top_restart_old_stamps;
     else if (!stamp_after(old_stamp, first_stamp))
       tb_top.h.sb.error($sformatf("round %0d: old stamp %06x does not read as after the new stamp %06x, so the round cannot show the fault",
                                   round, old_stamp, first_stamp));
-    if (wide_at >= 0 && first_at >= 0 && wide_at < first_at) exposed_rounds++;
 
     // no cell of the new life may be skipped while its plane is up
     if (lost != 0)
@@ -273,11 +295,11 @@ module tb_top_restart_old_stamps;
 
     for (int round = 0; round < ROUNDS; round++) run_round(round, life_start);
 
-    $display("%0d rounds, %0d with the wider mask ahead of plane %0d, %0d packets of new lives, %0d lost",
-             ROUNDS, exposed_rounds, PLANE, total_packets, total_lost);
-    if (exposed_rounds == 0)
-      tb_top.h.sb.error($sformatf("in no round did the wider tx_mask reach ep%0d before plane %0d brought a cell",
-                                  DEST, PLANE));
+    $display("%0d rounds, %0d exposed, %0d packets of new lives, %0d lost", ROUNDS, exposed_rounds,
+             total_packets, total_lost);
+    if (exposed_rounds < ROUNDS / 2)
+      tb_top.h.sb.error($sformatf("only %0d of %0d rounds had new data waiting on plane %0d with the wider tx_mask known and only the old stamp from the plane",
+                                  exposed_rounds, ROUNDS, PLANE));
 
     loading = 0;
     tb_top.h.wait_quiescent(100_000, 2 * tb_top.h.cfg.refresh + 512);
