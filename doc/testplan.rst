@@ -533,12 +533,15 @@ Planes
        sends credit packets of 1,024 to 2,048 bytes to endpoint 0 at full
        rate. After 16,000 cycles the link from plane 2 to endpoint 1 fails,
        endpoint 1 takes the plane down and is reset, and it syncs again on
-       the other three planes. The link then comes back with plane 2 at 190
-       to 200 cycles, so endpoint 0 still holds a plane 2 stamp from the old
-       life, which reads as after the first new cell on that plane. Each of
-       five rounds must set this up. Every packet endpoint 1 takes in after
-       its release is delivered, and endpoint 0 counts no ``ROB_WINDOW`` or
-       ``RSM_GAP`` drop once the plane is back.
+       the other three planes. Its load then stops, and the link comes back
+       with plane 2 at 190 to 200 cycles. Full load resumes once the wider
+       ``tx_mask`` has reached endpoint 0 on a fast plane, so new data waits
+       on plane 2 while endpoint 0 still holds a plane 2 stamp from the old
+       life. That stamp must read as after the first new cell on the plane
+       in each of eight rounds, and at least four rounds must have new data
+       waiting on plane 2 with the wider mask known. Every packet endpoint 1
+       takes in after its release is delivered, and endpoint 0 counts no
+       ``ROB_WINDOW`` or ``RSM_GAP`` drop once the plane is back.
      - ``top_restart_old_stamps``
    * - Only the link from plane 0 to endpoint 2 fails. After the keepalive
        timeout plus one refresh period, no peer sends a cell toward it on
