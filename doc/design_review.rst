@@ -208,3 +208,111 @@ plane order got the same kind of review. Its rows are numbered B1 to B5.
      - The check is decoded from the raw macro output into the unit's flag
        flop, and the limit counts from the cycle the word leaves the macro.
      - ``top_ram_fault``
+
+Plane join and restart stamps
+=============================
+
+Two changes got the same review: a source's restart now forgets the stamps
+of its earlier life, and credit cells use a plane that has joined a source's
+active set only after a handshake. Their rows are numbered C1 to C6. Rows C3
+to C6 are open. Their fix column gives the proposed fix, and no test covers
+them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 12 26 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Endpoint B reset while its link to plane 2 was down at B alone, so A
+       kept B's newest stamp on plane 2 from before the reset (0x0038C0).
+       When plane 2 came back at B, 190 cycles slow, A read that stamp
+       modulo 2^24 as later than B's new cells (0x001D79). It skipped a cell
+       that was still in plane 2 and lost its packet.
+     - loss on a lossless class
+     - An accepted restart announcement forgets the source's stamps on every
+       plane, and no stamp of the source is written until its first normal
+       control cell is accepted.
+     - ``top_restart_old_stamps``
+   * - C2
+     - Plane 3 (190 to 200 cycles) came back at B while B sent credit cells
+       to A at full rate. B's cells used plane 3 at once, while the control
+       cell that put plane 3 in B's transmit mask was still on plane 3. A did
+       not count plane 3 yet, skipped a cell still in it and lost its packet.
+     - loss on a lossless class
+     - Credit cells go to a peer only on planes opened toward it. A plane
+       opens when the peer echoes our mask epoch, which counts the gains of
+       our active plane set.
+     - ``top_plane_join_slow``, ``make model`` (``plane_join`` with the
+       handshake switched off)
+   * - C3
+     - B's link to plane 3 is down at B alone for 200 ms (12,800,000
+       cycles), and A keeps plane 3 up. A's newest stamp from B on plane 3 is
+       then more than 2^23 cycles old, so it reads as later than B's new
+       cells. When plane 3 comes back and opens, B's first cell on it is
+       skipped as soon as planes 0 to 2 pass it. A plane down at A alone for
+       that long does the same once it comes back, and so does a peer that
+       is lost for that long and returns without a restart.
+     - loss on a lossless class
+     - Proposed: forget a stamp once it is old. A known bit and a touched bit
+       per (source, plane) are kept in flops. Every 2^21 cycles the known
+       bits that were not touched since the last sweep clear, so no stamp
+       older than 2^22 cycles is compared. A forgotten stamp is after no
+       cell, like one never written.
+     - none yet
+   * - C4
+     - A resets while B's mask epoch is 7 and B's link to plane 3 is down.
+       B's sync request (epoch 7, transmit mask 0111) leaves on plane 2 at
+       cycle 985 and reaches A at 1,010, just after A's quiet period ends at
+       1,000. Plane 3 comes back at B at 990, so B's epoch becomes 0. A's
+       control cell sent at 1,003 echoes the reset value 0, because A has
+       accepted nothing from B yet, and B opens plane 3 when it arrives at
+       1,023. A grants the sync at 1,010, B starts a packet at about 1,066,
+       and its cell on plane 3 is skipped at about 1,120. A's view of B's
+       transmit mask stays 0111 until B's next control cell arrives on
+       plane 3 at about 1,215.
+     - loss on a lossless class
+     - Proposed: the echo gets a valid bit from the reserved bits of lane 4.
+       It is clear until the peer has accepted a control cell from us since
+       its reset, and an echo without it opens nothing.
+     - none yet
+   * - C5
+     - The argument for C1 needs every cell of the old life to arrive before
+       the first normal control cell of the new life is accepted, which rests
+       on ``QUIET`` covering twice the worst plane latency. Cells also wait
+       in the plane's output queue, up to 511 cells by the bound in
+       Resequencing and egress. C, E and F send to A at full rate on two
+       classes each with their links to planes 0 and 3 down at their end, so
+       planes 1 and 2 hold about 170 cells each toward A, about 3,100 cycles.
+       B resets, and its first normal control cell reaches A on plane 0
+       about 2,150 cycles later. B's old cells on planes 1 and 2 keep
+       arriving for about 950 cycles after that and write their old stamps,
+       so A skips a new cell of B that is still queued on plane 1. B's late
+       announcements on those planes also arrive after the hold-off and are
+       taken as a second restart.
+     - loss on a lossless class
+     - Proposed: state the quiet bound against the worst time in flight,
+       output queue included (9,398 cycles with 200-cycle planes, so
+       ``QUIET`` of at least about 19,400 cycles), or bound the queue. The
+       stamp gate can also be kept per plane and released by an accepted
+       control cell of the new life on that plane, so that the stamps no
+       longer depend on the bound.
+     - none yet
+   * - C6
+     - A runs on planes 0 to 2 (``PLANE_MASK`` 0x7) while B uses all four,
+       and plane 3 stays up at A through its keepalives. B sends nothing to A
+       on plane 3, because A's receive mask leaves it out, but A counts
+       plane 3 as carrying B's traffic because it is up and in B's transmit
+       mask. Every gap of B then waits for the gap timeout (10,240 cycles)
+       instead of plane order, for example after a cell of B is dropped for
+       a bad header CRC on plane 1. This predates the two changes.
+     - recovery time
+     - None yet. The loss rule would have to count only planes in our own
+       receive mask, and a source would then owe a close cell on a plane
+       that leaves the peer's receive mask, so that the cells it sent there
+       before it saw the new mask are not skipped.
+     - none yet

@@ -1827,7 +1827,11 @@ is reset, and the data checks compare sessions and sequence numbers.
    * - ``credit_msgs``
      - 3,046,416
      - No error found
-     - 206 s with two threads on a busy 8-core machine
+     - 252 s with two threads on a busy 8-core machine
+   * - ``plane_join``
+     - 3,558,693
+     - No error found
+     - 152 s with two threads on a busy 8-core machine
 
 To see that the model can fail, we planted one fault at a time in a copy.
 
@@ -1934,3 +1938,77 @@ words still on their way into the table forwarded over it, and updates the
 reserved-space sum in the same stage. So every request, a visit included,
 sees the result of every earlier one, and the ``a_reserved_sum`` assertion
 checks the sum against the table in every cycle.
+
+Plane join
+----------
+
+A second model (``dv/model/plane_join.m``) checks the join handshake of
+`Plane selection`_ against the loss rule of `Resequencing and egress`_. One
+source sends to one window over two planes. Each plane keeps its order and
+delivers its head cell whenever it likes, so the two planes overtake each
+other freely. The source's link to either plane can go down and come back at
+any time, and any cell can be lost until faults stop. The source sends credit
+cells and control cells with its transmit mask and mask epoch, and the
+destination answers with control cells that carry the echo. The destination
+keeps the newest stamp per plane and skips a missing cell once every plane in
+the source's announced transmit mask has delivered a later stamp. Stamps are
+kept as send order, so they compare exactly and never wrap.
+
+The model checks that no skipped cell is still in a plane that stayed up at
+the source, that every plane open toward the peer is in the peer's view of
+our transmit mask, and that from every state, once faults stop, the window
+drains and the source can send again. Cells in a plane that went down at the
+source count as lost and may be skipped.
+
+.. list-table:: Sizes
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Quantity
+     - Block
+     - Model
+   * - Planes
+     - 4
+     - 2
+   * - Window
+     - 64 cells
+     - 3 cells
+   * - Cells in flight on one plane
+     - up to 512 toward one destination
+     - 2
+   * - Later control cells that can overtake one
+     - up to seven
+     - one
+   * - Mask epoch
+     - 3 bits
+     - current or older
+
+With the handshake switched off (``HANDSHAKE`` 0) the model fails after
+270,114 states. The source sends cell 0 on plane 1, its link to plane 0 goes
+down, and a control cell on plane 1 takes plane 0 out of its transmit mask.
+Plane 0 comes back and cell 1 goes on it at once. Cells 2 and 3 follow on
+plane 1 behind the control cell, and once they have arrived the window skips
+cell 1 while it is still in plane 0. ``top_plane_join_slow`` is this case in
+the block.
+
+We had to decide two things. The window needs three cells, because with two
+the only stamp after the bound can come from a control cell, and that cell
+already carries the new mask. The gap timeout fires in the model only once no
+cell of the window is left in a plane, which the bound on ``GAP_TIMEOUT``
+gives the block. Without it, a window whose last cells were lost waits
+forever, because no later cell comes to bound the gap.
+
+The model leaves out:
+
+* the receiver's link state and receive masks, so the destination's planes
+  are always up,
+* the active plane mask with its close cells and drain, with which the model
+  ran past 10 million states and six minutes at a window of two cells,
+* restarts of either end, and with them the restart rule for stamps and the
+  echo after a peer's reset (design review row C4),
+* the wrap of the 24-bit stamps (design review row C3) and of the 3-bit
+  epoch, which needs eight gains within one round trip,
+* the cycle between a gain and the epoch increment, because the model opens
+  the active planes at once,
+* the credit loop, which ``credit_msgs`` covers. The source may send while
+  ``next_seq`` is less than a window ahead of ``expected``.
