@@ -253,10 +253,12 @@ them yet.
      - B's link to plane 3 is down at B alone for 200 ms (12,800,000
        cycles), and A keeps plane 3 up. A's newest stamp from B on plane 3 is
        then more than 2^23 cycles old, so it reads as later than B's new
-       cells. When plane 3 comes back and opens, B's first cell on it is
-       skipped as soon as planes 0 to 2 pass it. A plane down at A alone for
-       that long does the same once it comes back, and so does a peer that
-       is lost for that long and returns without a restart.
+       cells. When plane 3 comes back, the control cells of the handshake
+       can take planes 0 and 1, so the first cell B sends on plane 3 is a
+       credit cell. It is skipped as soon as planes 0 to 2 pass it. A plane
+       down at A alone for that long does the same once it comes back, and
+       so does a peer that is lost for that long and returns without a
+       restart.
      - loss on a lossless class
      - Proposed: forget a stamp once it is old. A known bit and a touched bit
        per (source, plane) are kept in flops. Every 2^21 cycles the known
