@@ -27,6 +27,7 @@ module rsf_crd (
     ing_voq_upd_next_len,
     ing_voq_nonempty,
     ing_voq_sched,
+    crd_upd_ready,
     spr_go_valid,
     spr_go_voq,
     crd_go_done,
@@ -110,6 +111,7 @@ module rsf_crd (
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
+  output wire crd_upd_ready;
   input wire spr_go_valid;
   input wire [RSF_VOQ_W-1:0] spr_go_voq;
   output wire crd_go_done;
@@ -343,6 +345,7 @@ module rsf_crd (
       .trigger_valid         (src_trigger_valid),
       .trigger_peer          (src_trigger_peer),
       .ing_overflow          (ing_overflow),
+      .upd_ready             (crd_upd_ready),
       .parity_err            (src_parity_err),
       .tvec_err              (src_tvec_err),
       .ecc1_err              (src_ecc1_err),

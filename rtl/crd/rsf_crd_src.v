@@ -41,6 +41,7 @@ module rsf_crd_src (
     trigger_valid,
     trigger_peer,
     ing_overflow,
+    upd_ready,
     parity_err,
     tvec_err,
     ecc1_err,
@@ -121,6 +122,7 @@ module rsf_crd_src (
   output wire trigger_valid;
   output wire [RSF_EP_W-1:0] trigger_peer;
   output wire ing_overflow;
+  output wire upd_ready;
   output wire parity_err;
   output wire tvec_err;
   output wire ecc1_err;
@@ -262,6 +264,7 @@ module rsf_crd_src (
       .scan_init             (scan_init),
       .idle_slot             (idle_slot),
       .s0_d                  (s0_d),
+      .upd_ready             (upd_ready),
       .parity_err            (reg_err[0])
   );
 

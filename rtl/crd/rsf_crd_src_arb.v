@@ -1,7 +1,8 @@
 // Request arbiter of the source pipeline. A packet go from spr always wins,
 // so its answer comes exactly four cycles after the request. Then come the
 // scan, VOQ updates from their queue, peer unsyncs, grant lanes and the
-// refresh.
+// refresh. VOQ updates and grant lanes take turns, and upd_ready holds the
+// flush walk of rsf_ing while a lane waits or updates queue up.
 module rsf_crd_src_arb (
     clk,
     rst_n,
@@ -28,6 +29,7 @@ module rsf_crd_src_arb (
     scan_init,
     idle_slot,
     s0_d,
+    upd_ready,
     parity_err
 );
 
@@ -56,6 +58,10 @@ module rsf_crd_src_arb (
   // request: {valid, op, index, argument}
   localparam integer ReqStageW = 1 + 3 + RSF_VOQ_W + ArgW;
 
+  // update queue levels
+  localparam [4:0] IngUrgent = 5'd8;
+  localparam [4:0] IngWalkMax = 5'd1;
+
   input wire clk;
   input wire rst_n;
   input wire lat;
@@ -81,6 +87,7 @@ module rsf_crd_src_arb (
   output wire scan_init;
   output reg idle_slot;
   output reg [ReqStageW-1:0] s0_d;
+  output wire upd_ready;
   output wire parity_err;
 
   wire                   ing_empty;
@@ -103,7 +110,7 @@ module rsf_crd_src_arb (
   reg                    take_unsync;
   reg                    take_lane;
   reg                    take_refresh;
-  wire [            2:0] reg_err;
+  wire [            3:0] reg_err;
 
   // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -166,9 +173,10 @@ module rsf_crd_src_arb (
       .parity_err   (reg_err[1])
   );
 
-  // VOQ updates take turns with the grant lanes, and go first once their
-  // queue is half full because ing does not wait.
-  assign ing_first = !lane_ready || ing_turn_q || (ing_count >= 5'd8);
+  // VOQ updates take turns with the grant lanes. They go first once their
+  // queue is half full, because pops and appends in rsf_ing do not wait,
+  // but only an overload of those gets the queue that far.
+  assign ing_first = !lane_ready || ing_turn_q || (ing_count >= IngUrgent);
 
   rsf_preg #(
       .WIDTH(1)
@@ -211,6 +219,21 @@ module rsf_crd_src_arb (
   end
 
   assign ing_pop = take_ing;
+
+  // Flush steps of rsf_ing may wait, so they get only the slots that no lane
+  // and no other update needs. The ready is registered, so up to two steps
+  // are still on their way when it falls.
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_upd_ready (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (!lane_ready && (ing_count <= IngWalkMax)),
+      .q    (upd_ready),
+      .err  (reg_err[3])
+  );
 
   assign parity_err = |reg_err;
 

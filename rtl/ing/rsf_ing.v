@@ -22,6 +22,7 @@ module rsf_ing (
     csr_voq_cap,
     cal_locked,
     crd_peer_lost,
+    crd_upd_ready,
     spr_pop_valid,
     spr_pop_voq,
     spr_pop_tag,
@@ -78,6 +79,7 @@ module rsf_ing (
   input wire [RSF_VOQ_CNT_W-1:0] csr_voq_cap;
   input wire cal_locked;
   input wire [RSF_NUM_EP-1:0] crd_peer_lost;
+  input wire crd_upd_ready;
 
   input wire spr_pop_valid;
   input wire [RSF_VOQ_W-1:0] spr_pop_voq;
@@ -257,7 +259,7 @@ module rsf_ing (
   assign spares_ok = !ent_store | (ent_last ? (spare_count_q != {SpareCntW{1'b0}})
                                             : (spare_count_q == SparesFull));
   assign ws_fire = run & ent_valid & !pop & spares_ok;
-  assign flush_allow = run & !pop & !ws_fire;
+  assign flush_allow = run & !pop & !ws_fire & crd_upd_ready;
   assign ws_store = ws_fire & ent_store;
   assign ws_link = ws_store & !ent_last;
   assign ws_end = ws_fire & ent_last;

@@ -166,6 +166,7 @@ module rsf_top (
   wire [                    RSF_SIZE_W-1:0] crd_go_len;
   wire [                   RSF_NUM_VOQ-1:0] crd_voq_elig;
   wire [                   RSF_NUM_VOQ-1:0] crd_voq_more;
+  wire                                      crd_upd_ready;
   wire                                      crd_quiet;
   wire                                      crd_ctl_valid;
   wire [                      RSF_EP_W-1:0] crd_ctl_peer;
@@ -276,6 +277,7 @@ module rsf_top (
       .csr_voq_cap           (csr_voq_cap),
       .cal_locked            (cal_locked),
       .crd_peer_lost         (crd_peer_lost),
+      .crd_upd_ready         (crd_upd_ready),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
       .crd_go_done           (crd_go_done),
@@ -412,6 +414,7 @@ module rsf_top (
       .ing_voq_upd_next_len  (ing_voq_upd_next_len),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .ing_voq_sched         (ing_voq_sched),
+      .crd_upd_ready         (crd_upd_ready),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
       .spr_ctl_ready         (spr_ctl_ready),

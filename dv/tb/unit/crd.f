@@ -1,6 +1,7 @@
 -f rtl/lib.f
 -f dv/sva/lib_sva.f
 dv/sva/rsf_crd_sva.sv
+dv/sva/rsf_crd_src_arb_sva.sv
 rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v

@@ -25,6 +25,7 @@ module crd_harness (
       .ing_voq_upd_next_len  (bus.ing_voq_upd_next_len),
       .ing_voq_nonempty      (bus.ing_voq_nonempty),
       .ing_voq_sched         (bus.ing_voq_sched),
+      .crd_upd_ready         (bus.crd_upd_ready),
       .spr_go_valid          (bus.spr_go_valid),
       .spr_go_voq            (bus.spr_go_voq),
       .crd_go_done           (bus.crd_go_done),

@@ -27,6 +27,7 @@ interface crd_if (
   logic [  5:0] ing_voq_upd_next_len;
   logic [ 63:0] ing_voq_nonempty;
   logic [ 63:0] ing_voq_sched;
+  logic         crd_upd_ready;
   logic         spr_go_valid;
   logic [  5:0] spr_go_voq;
 

@@ -17,6 +17,7 @@ logic [  7:0] csr_class_mode;
 logic [ 11:0] csr_voq_cap;
 logic         cal_locked;
 logic [ 15:0] crd_peer_lost;
+logic         crd_upd_ready;
 logic         spr_pop_valid;
 logic [  5:0] spr_pop_voq;
 logic [  1:0] spr_pop_tag;
@@ -68,6 +69,7 @@ rsf_ing dut (
     .csr_voq_cap           (csr_voq_cap),
     .cal_locked            (cal_locked),
     .crd_peer_lost         (crd_peer_lost),
+    .crd_upd_ready         (crd_upd_ready),
     .spr_pop_valid         (spr_pop_valid),
     .spr_pop_voq           (spr_pop_voq),
     .spr_pop_tag           (spr_pop_tag),
@@ -128,6 +130,7 @@ task automatic reset_inputs();
   csr_voq_cap = 12'd2047;
   cal_locked = 1;
   crd_peer_lost = '0;
+  crd_upd_ready = 1;
   spr_pop_valid = 0;
   spr_pop_voq = '0;
   spr_pop_tag = '0;
