@@ -28,6 +28,8 @@ class crd_env;
   bit spray_auto;
   int peer_ctl_min;
   int peer_ctl_max;
+  // deliver control cells no faster than the planes carry them, one per plane per cell time
+  bit plane_rate;
   bit verbose;
   // model the quiet period, in which the unit drops every cell but announcements
   bit quiet_drop;
@@ -112,6 +114,7 @@ class crd_env;
   int busy_cycles;
   int spray_max;
   int last_rx;
+  int rx_recent[$];
   int free_gap;
   int last_free;
   int drain;
@@ -186,6 +189,7 @@ class crd_env;
     spray_auto = 1;
     peer_ctl_min = 64;
     peer_ctl_max = 300;
+    plane_rate = 0;
     verbose = $test$plusargs("verbose");
     quiet_drop = 0;
     for (int p = 0; p < RSF_NUM_EP; p++) begin
@@ -906,9 +910,13 @@ class crd_env;
         to_dut.delete(k);
       end
     vif.spr_ctl_rx_valid = 0;
-    if (rx_fifo.size() != 0 && cycle - last_rx >= RX_SPACING) begin
+    if (rx_fifo.size() != 0 && (plane_rate ? (rx_recent.size() < RSF_NUM_PLANES ||
+                                              cycle - rx_recent[0] >= RSF_CELL_BEATS)
+                                           : cycle - last_rx >= RX_SPACING)) begin
       crd_flight f = rx_fifo.pop_front();
       last_rx = cycle;
+      rx_recent.push_back(cycle);
+      if (rx_recent.size() > RSF_NUM_PLANES) void'(rx_recent.pop_front());
       vif.spr_ctl_rx_valid = 1;
       vif.spr_ctl_rx_src = RSF_EP_W'(f.peer);
       vif.spr_ctl_rx_seq = RSF_SEQ_W'(f.seq);
