@@ -111,7 +111,9 @@ VOQ updates (rsf_ing to rsf_crd and rsf_spr)
    flush never takes a packet that has started.
    The summary flops
    ``ing_voq_nonempty`` and ``ing_voq_sched`` (head packet is scheduled)
-   hold one bit per VOQ.
+   hold one bit per VOQ. rsf_ing makes flush steps only while rsf_crd shows
+   ``crd_upd_ready`` (`Accesses per cycle`_), and pops and appends never wait
+   for it.
 
 Pop (rsf_spr to rsf_ing)
    Unchanged. rsf_spr pops a VOQ in the cycle a plane slot starts and gets
@@ -468,11 +470,11 @@ Flushes
 A flush step is a pop without the cell buffer read. It reads the head's link
 word, puts the head cell on the free list and goes through the pipeline like
 a pop, so the head, count and head packet move exactly as for a pop. The
-flushed cell is counted in ``ING_FLUSH``. Steps only run in cycles with no pop
-and no write-stage cell, never while a packet's last cell waits in the write
-stage (the table read address already points at its VOQ), and at most every
-other cycle so that each step sees the register files and flags written by
-the last one. A round-robin arbiter picks the VOQ among those that want a
+flushed cell is counted in ``ING_FLUSH``. Steps only run in cycles with no pop,
+no write-stage cell and ``crd_upd_ready`` high, never while a packet's last
+cell waits in the write stage (the table read address already points at its
+VOQ), and at most every other cycle so that each step sees the register files
+and flags written by the last one. A round-robin arbiter picks the VOQ among those that want a
 flush, and the pick is registered and checked again against the current
 flags in the cycle of the step. A VOQ wants a flush when it is not empty and:
 
@@ -1752,15 +1754,33 @@ The planes bring at most four cells per 18 cycles into the endpoint, control
 and data together. A control cell asks each pipeline for up to four lanes
 and a data cell causes at most one free later on, so the destination table is
 asked for at most 16 requests per 18 cycles, and scheduler visits, retries
-and scans use the cycles that are left. The source table also serves VOQ
-updates (at most two per packet, so about one per 4 cycles at the host rate
-with one-cell packets) and goes (at most one per 5 cycles). Its worst case is
-therefore above one request per cycle, about 1.3, when the planes carry
-nothing but control cells while the host sends one-cell packets. The queues
-ride out bursts of that, and the bound checker flags any overflow. If that
-load has to be met for long, the source table should be split into the
-credit fields (limit, ``next_seq``, epoch, synced) and the VOQ fields, which
-VOQ updates could then write without a read.
+and scans use the cycles that are left.
+
+The source table serves the go first, at most one per 5 cycles. VOQ updates
+of pops (4 per 18 cycles) and appends (one per packet, at most one per 4
+cycles at the host rate) cannot wait, and they take turns with the grant
+lanes, so while both wait each gets every other slot that the go leaves.
+Flush steps can wait, and they would otherwise come every other cycle for
+hundreds of cells, so rsf_ing makes them only while ``crd_upd_ready`` is
+high. We register it from a cycle in which no grant lane waits and at most
+one update is queued. Steps are two cycles apart, so at most two more reach
+the queue after it falls, and the walk never fills more than three of its
+16 entries. Updates go ahead of the lanes only once 8 wait, and only pops
+and appends that outrun their turns get the queue that far. Below that
+level a waiting grant lane is taken within three cycles (one slot to a go,
+one to an update), unless a scan or a peer unsync comes first, so the four
+grant lanes of a control cell leave within 10 cycles. For example, a walk
+over 800 cells of a lost peer, while fifteen peers each send a control
+cell every 100 to 300 cycles and a packet is being sent, takes about twice
+as long as it would alone.
+
+The worst case is still above one request per cycle, about 1.3, when the
+planes carry nothing but control cells (16 lanes per 18 cycles) while the
+host sends one-cell packets. The queues ride out bursts of that, and the
+bound checker flags any overflow. If that load has to be met for long, the
+source table should be split into the credit fields (limit, ``next_seq``,
+epoch, synced) and the VOQ fields, which VOQ updates could then write
+without a read.
 
 Grant scheduler
 ~~~~~~~~~~~~~~~

@@ -238,6 +238,16 @@ window model.
        planes the peer still receives on, and it is taken once rsf_spr takes
        control cells again.
      - ``crd_offer_mask_change``
+   * - Sixteen endpoints, ``REFRESH`` 360, and every peer sends a control
+       cell every 100 to 300 cycles, no faster than four planes carry them.
+       Packets of 16 to 32 cells are queued, two in three for one peer,
+       which then falls silent until it is lost. A walk over its 500 to 800
+       queued cells makes a step every other cycle while
+       ``crd_upd_ready`` is high, and every cell sent gives an update as
+       well. No control cell or update is pushed into a full queue, the
+       update queue stays below 8 entries, at least 40 control cells arrive
+       during the walk and the walk finishes.
+     - ``crd_flush_lanes``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``
