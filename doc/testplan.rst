@@ -179,6 +179,18 @@ window model.
        grows by exactly the cells of the packets for the peer that never
        arrive.
      - ``top_flush_loss_ends``
+   * - Sixteen endpoints at one source, twelve of them stand-ins whose
+       control cells the testbench puts on the planes every 100 to 180
+       cycles, and every endpoint with ``REFRESH`` of 320 to 400. The source
+       keeps packets of 1,024 to 2,048 bytes queued, two in three for one
+       peer, until that peer falls silent and is counted lost, three times.
+       With the two live real peers, that makes about one control cell every
+       10 cycles while the flush runs. No assertion fires, ``ING_FLUSH``
+       grows by exactly the cells that were queued or taken for the lost
+       peer and not started, ``RX_CTRL`` equals the control cells seen at the
+       receive pins, no backlogged flow to a live peer stalls for 2,048
+       cycles, and every other packet is delivered.
+     - ``top_flush_ctl_burst``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
