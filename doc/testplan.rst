@@ -179,6 +179,18 @@ window model.
        grows by exactly the cells of the packets for the peer that never
        arrive.
      - ``top_flush_loss_ends``
+   * - Sixteen endpoints at one source, twelve of them stand-ins whose
+       control cells the testbench puts on the planes every 100 to 180
+       cycles, and every endpoint with ``REFRESH`` of 320 to 400. The source
+       keeps packets of 1,024 to 2,048 bytes queued, two in three for one
+       peer, until that peer falls silent and is counted lost, three times.
+       With the two live real peers, that makes about one control cell every
+       10 cycles while the flush runs. No assertion fires, ``ING_FLUSH``
+       grows by exactly the cells that were queued or taken for the lost
+       peer and not started, ``RX_CTRL`` equals the control cells seen at the
+       receive pins, no backlogged flow to a live peer stalls for 2,048
+       cycles, and every other packet is delivered.
+     - ``top_flush_ctl_burst``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
@@ -238,6 +250,16 @@ window model.
        planes the peer still receives on, and it is taken once rsf_spr takes
        control cells again.
      - ``crd_offer_mask_change``
+   * - Sixteen endpoints, ``REFRESH`` 360, and every peer sends a control
+       cell every 100 to 300 cycles, no faster than four planes carry them.
+       Packets of 16 to 32 cells are queued, two in three for one peer,
+       which then falls silent until it is lost. A walk over its 500 to 800
+       queued cells makes a step every other cycle while
+       ``crd_upd_ready`` is high, and every cell sent gives an update as
+       well. No control cell or update is pushed into a full queue, the
+       update queue stays below 8 entries, at least 40 control cells arrive
+       during the walk and the walk finishes.
+     - ``crd_flush_lanes``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``
