@@ -290,11 +290,22 @@ there without failing it.
 - In `rsf_rob_write` a flush free and a scheduled refusal in the same cycle
   share the free port, so the refused cell's address would leak. This was
   found by reading, and no test makes the two meet.
-- A plane added to a source's transmit mask has a narrow race of the same
-  kind as a removed one: data on the new plane can arrive before the control
-  cell that adds it. A source whose transmit link dies after it sent the close
-  cell of a removed plane, while that plane stays up at the receiver, leaves
-  the receiver waiting for the gap timeout.
+- A source whose transmit link dies after it sent the close cell of a
+  removed plane, while that plane stays up at the receiver, leaves the
+  receiver waiting for the gap timeout.
+- The design review of the plane join handshake and the restart stamp rule
+  (`doc/design_review.rst`, rows C3 to C6) found four cases that are not
+  mended and have no test yet. A stamp kept for a (source, plane) for more
+  than 2^23 cycles, for example from a link that was down at one end for
+  200 ms, reads as newer than every new cell and lets a window skip a cell
+  still in flight. The echo of the mask epoch has no valid bit, so the echo
+  0 that an endpoint sends before it has accepted any control cell from a
+  peer can match that peer's epoch after a wrap and open a plane early. The
+  rule that no cell of a source's previous life arrives after its first
+  normal control cell rests on a quiet period of twice the worst plane
+  latency, which a plane queue of hundreds of cells toward one destination
+  can exceed. A plane that is up at the receiver but outside its own active
+  mask holds every gap of a source until the gap timeout.
 - A credit flow of single-cell packets gets one packet start from its source
   every 18 cycles, which holds it to about 330 cells in 6,000 cycles
   (`top_big_backlog` at seed 155, with a backlog below 2,048 and with 3,000).
