@@ -529,6 +529,20 @@ Planes
        endpoint at one boundary, comes back and leaves again. Every packet
        is delivered and nothing is dropped as ``ROB_WINDOW``.
      - ``top_rob_loss_mask_close``
+   * - With the same plane latencies and two endpoints, endpoint 1 sends
+       credit packets of 1,024 to 2,048 bytes to endpoint 0 at full rate.
+       The link from plane 3 to endpoint 1 dies, so endpoint 1 takes the
+       plane down while endpoint 0 keeps it, and the link comes back about
+       2,500 cycles after the down, 24 times. On every second return the
+       control cells of endpoint 1 that announce plane 3 in ``tx_mask`` are
+       dropped on planes 0 to 2 until the one the rotation puts on plane 3
+       has had time to arrive, so endpoint 0 learns of the plane only from
+       plane 3 itself. Plane 3 must carry credit cells of endpoint 1 again within one
+       refresh period, two slow transits and 512 cycles of coming back up.
+       No cell is lost in this case, so endpoint 0 must count no
+       ``ROB_WINDOW``, ``RSM_GAP``, ``RSM_NO_SOP`` or ``RSM_LENGTH`` and
+       deliver every packet.
+     - ``top_plane_join_slow``
    * - Only the link from plane 0 to endpoint 2 fails. After the keepalive
        timeout plus one refresh period, no peer sends a cell toward it on
        plane 0.

@@ -60,6 +60,11 @@ class rsf_plane_model;
   rsf_cell ctrl_held_last[TB_NUM_EP][TB_NUM_EP];
   longint ctrl_held_start[TB_NUM_EP][TB_NUM_EP];
 
+  // Control cells from src to dst whose tx_mask shares a bit with tx_mask_drop[src][dst] are
+  // dropped on the way in, so that a test can leave a plane's own cells to announce it
+  bit [RSF_NUM_PLANES-1:0] tx_mask_drop[TB_NUM_EP][TB_NUM_EP];
+  longint tx_mask_drops;
+
   // A non-negative backlog_report[src][dst][c] replaces the backlog of every request from src to
   // dst for class c whose backlog is not zero, as a source with a deeper queue would report it
   int backlog_report[TB_NUM_EP][TB_NUM_EP][RSF_NUM_CLASSES];
@@ -362,6 +367,10 @@ class rsf_plane_model;
       item.corrupted = 1;
     end
     if (item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] == RSF_KIND_CTRL && dst < TB_NUM_EP) begin
+      if ((tx_mask_drop[ep][dst] & item.payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]) != 0) begin
+        tx_mask_drops++;
+        return;
+      end
       if (ctrl_hold[ep][dst]) begin
         ctrl_held[ep][dst]++;
         ctrl_held_last[ep][dst]  = item;

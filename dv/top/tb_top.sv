@@ -67,6 +67,7 @@ module tb_top;
   tb_top_sched_behind_full u_top_sched_behind_full ();
   tb_top_sched_late_count u_top_sched_late_count ();
   tb_top_restart_phase_cells u_top_restart_phase_cells ();
+  tb_top_plane_join_slow u_top_plane_join_slow ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -133,6 +134,7 @@ module tb_top;
     known |= (chosen == "top_sched_behind_full");
     known |= (chosen == "top_sched_late_count");
     known |= (chosen == "top_restart_phase_cells");
+    known |= (chosen == "top_plane_join_slow");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

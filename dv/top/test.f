@@ -59,6 +59,7 @@ dv/top/top_sched_stamp_wrap/tb_top_sched_stamp_wrap.sv
 dv/top/top_sched_behind_full/tb_top_sched_behind_full.sv
 dv/top/top_sched_late_count/tb_top_sched_late_count.sv
 dv/top/top_restart_phase_cells/tb_top_restart_phase_cells.sv
+dv/top/top_plane_join_slow/tb_top_plane_join_slow.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
