@@ -84,8 +84,11 @@ What is built and runs at the top level today:
 ## Results
 
 Every figure names the make target that measured it. Targets are those of
-the requirements. The simulation figures come from the full `make test` run
-on the final RTL described below the known issues.
+the requirements. The simulation figures come from the previous release's
+full `make test` run and were not measured again on this release's RTL,
+except where the known issues give a new figure. This release ran the unit
+tests of rob, crd and spr and 25 top tests on its RTL, not the full
+`make test`, coverage, formal, mutants or synthesis.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -127,9 +130,12 @@ there without failing it.
   showed that unit slack moves by about 3 ns between runs from placement
   alone. `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. In the final `make test` run `top_plane_kill` read 5,183
-  cycles, `top_link_kill` 5,696 and `top_sched_plane_loss` 5,567, against
-  4,096. A build of the same RTL with the testbench before its last plane
+  two attempts. On this release's RTL `top_plane_kill` read 10,431 cycles
+  and `top_link_kill` 8,384 against 4,096 (`make test` seeds, single runs).
+  The same test read 5,183 with only the plane join and restart stamp mends
+  and 4,287 with only the flush walk hold. In the previous release's final
+  `make test` run `top_plane_kill` read 5,183 cycles, `top_link_kill` 5,696
+  and `top_sched_plane_loss` 5,567. A build of the same RTL with the testbench before its last plane
   model change, whose random stream differs, read 3,775, 3,712 and 3,839,
   so the figures move by about 2,000 cycles with the traffic alone. Three
   planes carry about 4.8 Gb/s per endpoint on average, but over 1,024-cycle
@@ -293,6 +299,23 @@ there without failing it.
 - A source whose transmit link dies after it sent the close cell of a
   removed plane, while that plane stays up at the receiver, leaves the
   receiver waiting for the gap timeout.
+- The flush walk of rsf_ing now waits while a grant lane of rsf_crd's
+  source pipeline waits, so a lost peer's flush no longer fills the control
+  receive queue in its first round (`crd_flush_lanes`, and round 0 of
+  `top_flush_ctl_burst`). `top_flush_ctl_burst` still stops on the same
+  queue overflow in a later round. The destination pipeline is suspected,
+  where a burst of up to 32 frees after a reassembly drop goes ahead of the
+  request lanes, and this is not traced. Control cells at the full plane
+  rate together with one-cell packets still ask the source pipeline for
+  about 1.3 requests per cycle, which its queues only ride out in bursts.
+- `top_plane_join_slow` fails on the previous release's RTL at seed 180 (a
+  credit cell of a source skipped while still in a plane that had just come
+  back). It was not run on this release's RTL before it landed, so it stays
+  listed in `dv/known_failures.list`.
+- `top_changes` fails at seed 138 on this release's RTL with 5 grants that
+  carry a resync after start-up. It passes at the same seed on a build with
+  only the plane join and restart stamp mends and on one with only the flush
+  walk hold. The cause is not traced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases that are not
   mended and have no test yet. A stamp kept for a (source, plane) for more
