@@ -308,10 +308,6 @@ there without failing it.
   request lanes, and this is not traced. Control cells at the full plane
   rate together with one-cell packets still ask the source pipeline for
   about 1.3 requests per cycle, which its queues only ride out in bursts.
-- `top_plane_join_slow` fails on the previous release's RTL at seed 180 (a
-  credit cell of a source skipped while still in a plane that had just come
-  back). It was not run on this release's RTL before it landed, so it stays
-  listed in `dv/known_failures.list`.
 - `top_changes` fails at seed 138 on this release's RTL with 5 grants that
   carry a resync after start-up. It passes at the same seed on a build with
   only the plane join and restart stamp mends and on one with only the flush
