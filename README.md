@@ -87,7 +87,7 @@ Every figure names the make target that measured it. Targets are those of
 the requirements. The simulation figures come from the previous release's
 full `make test` run and were not measured again on this release's RTL,
 except where the known issues give a new figure. This release ran the unit
-tests of rob, crd and spr and 25 top tests on its RTL, not the full
+tests of rob, crd and spr and 27 top tests on its RTL, not the full
 `make test`, coverage, formal, mutants or synthesis.
 
 | Figure | Target | Measured | Make target |
