@@ -14,6 +14,7 @@ exclusions=dv/coverage_exclusions.tsv
 # finds no combinational loop there (make elab), so the warning is off here.
 EXTRA_VERILATOR_FLAGS="--coverage-line --coverage-user -Wno-UNOPTFLAT" TEST_OUT="$out" scripts/run_tests.sh \
   > "$out.log" 2>&1
+grep -A8 '^build of ' "$out.log"
 tail -1 "$out.log"
 
 # A test that stops on an error writes no coverage data. That is only

@@ -3,12 +3,14 @@
 set -uo pipefail
 
 only="${1:-}"
-# The two builds of the whole top run side by side, so each takes half the
-# cores and together they fill the machine without doubling compiler memory.
+# Each build takes half the cores, and at most four builds run at once, so
+# the compilers of the coverage build of the whole top neither starve nor
+# run the machine out of memory.
 jobs="${JOBS:-$(nproc)}"
 build_jobs="${BUILD_JOBS:-$((($(nproc) + 1) / 2))}"
+parallel_builds="${PARALLEL_BUILDS:-4}"
 limit="${TEST_TIMEOUT:-900}"
-build_limit="${BUILD_TIMEOUT:-1800}"
+build_limit="${BUILD_TIMEOUT:-3600}"
 list="${TEST_LIST:-dv/tests.list}"
 known_list=dv/known_failures.list
 out="${TEST_OUT:-build/test}"
@@ -35,11 +37,19 @@ build_one() {
     echo "missing $folder/$top.sv or $folder/test.f" > "$dir/build.log"
     return
   fi
+  local status
   # shellcheck disable=SC2086
-  if timeout "$build_limit" verilator --binary --timing --assert -Wall -j "$build_jobs" \
+  timeout "$build_limit" verilator --binary --timing --assert -Wall -j "$build_jobs" \
       ${EXTRA_VERILATOR_FLAGS:-} --top-module "$top" rtl/lint.vlt dv/verilator_tb.vlt \
-      -f "$folder/test.f" -Mdir "$dir" -o sim > "$dir/build.log" 2>&1; then
+      -f "$folder/test.f" -Mdir "$dir" -o sim > "$dir/build.log" 2>&1
+  status=$?
+  if [ "$status" -eq 0 ]; then
     touch "$dir/built"
+  else
+    # the reason goes to the output, because CI keeps no build folder
+    echo "build of $folder/$top failed (exit $status$([ "$status" -eq 124 ] && echo ", timed out"))"
+    grep -E '%Error|error:|Killed|fatal' "$dir/build.log" | head -5
+    tail -3 "$dir/build.log"
   fi
 }
 
@@ -97,7 +107,7 @@ while read -r name folder seed top; do
 done <<< "$selected"
 
 echo -n "$plan" | awk 'NF == 7 {print $1, $3, $7, $6}' | sort -u | sort -s -n -k1,1 | cut -d' ' -f2- \
-  | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _
+  | xargs -P "$parallel_builds" -L 1 bash -c 'build_one "$@"' _
 echo -n "$plan" | sort -s -n -k1,1 | awk 'NF == 7 {print $2, $3, $4, $5, $6}' \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
