@@ -28,6 +28,15 @@ module rsf_crd_sva #(
     input logic [HELD_W-1:0] rob_drain_cells,
     input logic              ecc2_flag,
 
+    // echo of the mask epoch
+    input logic              clear,
+    input logic              rx_echo_valid,
+    input logic              ctl_echo_valid,
+    input logic              upd_valid,
+    input logic [  EP_W-1:0] upd_peer,
+    input logic              upd_echoed,
+    input logic [       3:0] upd_open,
+
     // destination pipeline
     input logic              init_scan,
     input logic [ RES_W-1:0] reserved,
@@ -162,6 +171,41 @@ module rsf_crd_sva #(
 
   // The hints are registered from the flow words, so they fall one cycle
   // after crd_quiet rises at a disable. rsf_spr asks for no go while quiet.
+  // Peers we have accepted a control cell from since reset or the last
+  // enable. An update comes one cycle after its cell is accepted, so a cell
+  // offered in that cycle counts the peer already.
+  logic [(1<<EP_W)-1:0] heard_q;
+  logic                 heard_now;
+
+  assign heard_now = heard_q[crd_ctl_peer] || (upd_valid && upd_peer == crd_ctl_peer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) heard_q <= '0;
+    else if (clear) heard_q <= '0;
+    else if (upd_valid) heard_q[upd_peer] <= 1'b1;
+  end
+
+  a_echo_valid_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_ctl_valid |-> (ctl_echo_valid == heard_now))
+  else
+    $error(
+        "rsf_crd control cell to peer %0d with echo valid %0d, a cell from it accepted %0d",
+        crd_ctl_peer,
+        ctl_echo_valid,
+        heard_now
+    );
+
+  a_no_open_unechoed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_valid && !$past(rx_echo_valid)) |-> (!upd_echoed && upd_open == '0))
+  else
+    $error(
+        "rsf_crd opened planes %b toward peer %0d on an echo without its valid bit",
+        upd_open,
+        upd_peer
+    );
+
   a_quiet_no_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
       crd_quiet && $past(crd_quiet) |-> (crd_voq_elig == '0))
@@ -185,6 +229,13 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .rob_sync_ack_valid(rob_sync_ack_valid),
     .rob_drain_cells   (rob_drain_cells),
     .ecc2_flag         (crd_chk[5]),
+    .clear             (clear),
+    .rx_echo_valid     (spr_ctl_rx_payload[RSF_CTL_ECHO_VALID]),
+    .ctl_echo_valid    (crd_ctl_payload[RSF_CTL_ECHO_VALID]),
+    .upd_valid         (crd_peer_upd_valid),
+    .upd_peer          (crd_peer_upd_peer),
+    .upd_echoed        (crd_peer_upd_echoed),
+    .upd_open          (crd_peer_upd_open),
     .init_scan         (u_dst.scan_active && u_dst.scan_init),
     .reserved          (u_dst.reserved_q),
     .sync_busy         (u_dst.sync_busy),

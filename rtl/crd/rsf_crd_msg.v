@@ -141,6 +141,7 @@ module rsf_crd_msg (
   wire [             4*RSF_NUM_EP-1:0] peer_rx_mask_q;
   wire                                 refresh_tick;
   wire [   RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
+  wire [               RSF_NUM_EP-1:0] echo_valid_q;
 
   // Transmit
   wire [         2*RSF_NUM_PLANES-1:0] masks_q;
@@ -220,6 +221,7 @@ module rsf_crd_msg (
       .mask_epoch          (mask_epoch_q),
       .open_planes         (spr_plane_active & masks_q[0+:RSF_NUM_PLANES]),
       .echo_epoch_q        (echo_epoch_q),
+      .echo_valid_q        (echo_valid_q),
       .peer_rx_mask_q      (peer_rx_mask_q),
       .refresh_tick        (refresh_tick),
       .lane_peer           (lane_peer),
@@ -522,7 +524,8 @@ module rsf_crd_msg (
     body_q[BodyW-1:RSF_CTL_MASK_EPOCH_HI+1],
     mask_epoch_q,
     echo_epoch_q[offer_peer*RSF_EPOCH_W+:RSF_EPOCH_W],
-    body_q[RSF_CTL_ECHO_EPOCH_LO-1:0]
+    echo_valid_q[offer_peer],
+    body_q[RSF_CTL_ECHO_VALID-1:0]
   };
 
   assign fsm_err = tx_bad;

@@ -27,6 +27,7 @@ module rsf_crd_rx (
     mask_epoch,
     open_planes,
     echo_epoch_q,
+    echo_valid_q,
     peer_rx_mask_q,
     refresh_tick,
     lane_peer,
@@ -83,6 +84,7 @@ module rsf_crd_rx (
   input wire [RSF_EPOCH_W-1:0] mask_epoch;
   input wire [RSF_NUM_PLANES-1:0] open_planes;
   output wire [RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
+  output wire [RSF_NUM_EP-1:0] echo_valid_q;
   output wire [4*RSF_NUM_EP-1:0] peer_rx_mask_q;
   output wire refresh_tick;
   output wire [RSF_EP_W-1:0] lane_peer;
@@ -334,6 +336,12 @@ module rsf_crd_rx (
       .err  (reg_err[8])
   );
 
+  // The echo is valid once we have accepted a control cell from the peer
+  // since reset or the last enable, which is what the known flag of the
+  // sequence check records. Until then the echo holds its reset value and
+  // must open nothing at the peer.
+  assign echo_valid_q  = known_q;
+
   assign crd_peer_lost = lost_q;
   assign unsync_mask   = unsync_q;
   assign forget_mask   = forget_q;
@@ -350,11 +358,12 @@ module rsf_crd_rx (
       .err  (reg_err[4])
   );
 
-  // A peer that echoes our current mask epoch has accepted a cell of ours
-  // whose transmit mask covers every plane that was active here since then.
-  // A plane gained in this very cycle is left out, since that cell may not
-  // have carried it.
-  assign rx_echo_match = spr_ctl_rx_payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] == mask_epoch;
+  // A peer that validly echoes our current mask epoch has accepted a cell of
+  // ours whose transmit mask covers every plane that was active here since
+  // then. A plane gained in this very cycle is left out, since that cell may
+  // not have carried it.
+  assign rx_echo_match = spr_ctl_rx_payload[RSF_CTL_ECHO_VALID] &&
+                         (spr_ctl_rx_payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] == mask_epoch);
 
   // Peer masks of every accepted cell. Source and masks are zeroed between
   // cells because the idle receive fields are unknown and would load X into

@@ -65,6 +65,7 @@ localparam integer RSF_CTL_MASK_EPOCH_HI = 256 + 49;
 localparam integer RSF_CTL_MASK_EPOCH_LO = 256 + 47;
 localparam integer RSF_CTL_ECHO_EPOCH_HI = 256 + 46;
 localparam integer RSF_CTL_ECHO_EPOCH_LO = 256 + 44;
+localparam integer RSF_CTL_ECHO_VALID = 256 + 43;
 
 // Keepalive payload
 localparam integer RSF_KA_PLANE_HI = 1;

@@ -158,12 +158,17 @@ class crd_env;
   int peer_upds;
 
   // Mask epoch of the unit and the echoes in both directions, modelled at
-  // every clock edge. A peer echoes the epoch of the newest unit cell it got.
+  // every clock edge. A peer echoes the epoch of the newest unit cell it got,
+  // and its echo is valid once it has got one since its own restart.
   int mask_epoch_model;
   bit [3:0] active_model;
   int echo_model[RSF_NUM_EP];
+  bit echo_valid_model[RSF_NUM_EP];
   int echo_to_unit[RSF_NUM_EP];
+  bit echo_valid_to_unit[RSF_NUM_EP];
   int rx_peer;
+  bit rx_echo_valid;
+  bit enable_seen;
   int rx_echo_field;
   int rx_epoch_field;
   bit upd_echoed_exp;
@@ -262,7 +267,9 @@ class crd_env;
       tx_mask_seen[p] = 15;
       restart_seen[p] = 0;
       echo_model[p] = 0;
+      echo_valid_model[p] = 0;
       echo_to_unit[p] = 0;
+      echo_valid_to_unit[p] = 0;
     end
     mask_epoch_model = 0;
     active_model = '0;
@@ -348,6 +355,7 @@ class crd_env;
     f.seq = seq;
     f.payload = payload;
     f.payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(echo_to_unit[peer]);
+    f.payload[RSF_CTL_ECHO_VALID] = echo_valid_to_unit[peer];
     to_dut.push_back(f);
   endfunction
 
@@ -429,6 +437,7 @@ class crd_env;
   // The unit takes the cell at the coming edge
   function void note_accept(crd_flight f);
     rx_peer = f.peer;
+    rx_echo_valid = f.payload[RSF_CTL_ECHO_VALID];
     rx_echo_field = int'(f.payload[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W]);
     rx_epoch_field = int'(f.payload[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W]);
   endfunction
@@ -442,13 +451,23 @@ class crd_env;
         active_model = '0;
         rx_peer = -1;
         foreach (echo_model[p]) echo_model[p] = 0;
+        foreach (echo_valid_model[p]) echo_valid_model[p] = 0;
+        enable_seen = 0;
       end else begin
         if (rx_peer >= 0) begin
-          upd_echoed_exp = rx_echo_field == mask_epoch_model;
+          upd_echoed_exp = rx_echo_valid && rx_echo_field == mask_epoch_model;
           upd_open_exp = upd_echoed_exp ? vif.spr_plane_active & active_model : '0;
           echo_model[rx_peer] = rx_epoch_field;
+          echo_valid_model[rx_peer] = 1;
           rx_peer = -1;
         end
+        // The unit is disabled one edge after csr_enable falls and forgets
+        // every echo at the next.
+        if (!vif.csr_enable && !enable_seen) begin
+          foreach (echo_model[p]) echo_model[p] = 0;
+          foreach (echo_valid_model[p]) echo_valid_model[p] = 0;
+        end
+        enable_seen = vif.csr_enable;
         if ((vif.spr_plane_active & ~active_model) != 0) mask_epoch_model = (mask_epoch_model + 1) % 8;
         active_model = vif.spr_plane_active;
       end
@@ -874,9 +893,11 @@ class crd_env;
     bit quiet = vif.crd_quiet;
     m.unpack(vif.crd_ctl_payload);
     takes++;
-    if (m.mask_epoch != mask_epoch_model || m.echo_epoch != echo_model[p])
-      fail($sformatf("control cell to peer %0d with mask epoch %0d and echo %0d, expected %0d and %0d", p,
-                     m.mask_epoch, m.echo_epoch, mask_epoch_model, echo_model[p]));
+    if (m.mask_epoch != mask_epoch_model || m.echo_epoch != echo_model[p] ||
+        m.echo_valid != echo_valid_model[p])
+      fail($sformatf("control cell to peer %0d with mask epoch %0d and echo %0d valid %0d, expected %0d and %0d valid %0d",
+                     p, m.mask_epoch, m.echo_epoch, m.echo_valid, mask_epoch_model, echo_model[p],
+                     echo_valid_model[p]));
 
     if (!peer_enabled(p)) fail($sformatf("control cell to disabled peer %0d", p));
     if (vif.crd_ctl_plane_mask == 0 || (vif.crd_ctl_plane_mask & ~plane_active) != 0)
@@ -1018,6 +1039,7 @@ class crd_env;
       if (to_peer[k].due <= cycle) begin
         peers[to_peer[k].peer].receive(to_peer[k].seq, to_peer[k].payload);
         echo_to_unit[to_peer[k].peer] = int'(to_peer[k].payload[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W]);
+        echo_valid_to_unit[to_peer[k].peer] = 1;
         to_peer.delete(k);
       end
     for (int k = dat_due.size() - 1; k >= 0; k--)

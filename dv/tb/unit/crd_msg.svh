@@ -15,6 +15,7 @@ class crd_msg;
   int tx_mask;
   int mask_epoch;
   int echo_epoch;
+  bit echo_valid;
 
   function new();
     restart = 0;
@@ -22,6 +23,7 @@ class crd_msg;
     tx_mask = 15;
     mask_epoch = 0;
     echo_epoch = 0;
+    echo_valid = 0;
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       req_valid[c] = 0;
       req_sync[c] = 0;
@@ -61,6 +63,7 @@ class crd_msg;
     p[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES] = RSF_NUM_PLANES'(tx_mask);
     p[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(mask_epoch);
     p[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(echo_epoch);
+    p[RSF_CTL_ECHO_VALID] = echo_valid;
     return p;
   endfunction
 
@@ -83,6 +86,7 @@ class crd_msg;
     tx_mask = int'(p[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES]);
     mask_epoch = int'(p[RSF_CTL_MASK_EPOCH_LO+:RSF_EPOCH_W]);
     echo_epoch = int'(p[RSF_CTL_ECHO_EPOCH_LO+:RSF_EPOCH_W]);
+    echo_valid = p[RSF_CTL_ECHO_VALID];
   endfunction
 endclass
 

@@ -56,6 +56,8 @@ class crd_peer;
   // Reset of this peer, silent first so that nothing of its old life is left in flight
   function void restart(int now, int silent);
     silent_until = now + silent;
+    env.echo_to_unit[id] = 0;
+    env.echo_valid_to_unit[id] = 0;
     quiet_until = silent_until + rand_range(600, 900);
     next_ann = silent_until;
     next_ctl = quiet_until;
