@@ -214,9 +214,9 @@ Plane join and restart stamps
 
 Two changes got the same review: a source's restart now forgets the stamps
 of its earlier life, and credit cells use a plane that has joined a source's
-active set only after a handshake. Their rows are numbered C1 to C6. Rows C3
-to C6 are open. Their fix column gives the proposed fix, and no test covers
-them yet.
+active set only after a handshake. Their rows are numbered C1 to C6. Rows
+C3, C5 and C6 are open. Their fix column gives the proposed fix, and no test
+covers them yet.
 
 .. list-table::
    :header-rows: 1
@@ -278,10 +278,15 @@ them yet.
        transmit mask stays 0111 until B's next control cell arrives on
        plane 3 at about 1,215.
      - loss on a lossless class
-     - Proposed: the echo gets a valid bit from the reserved bits of lane 4.
-       It is clear until the peer has accepted a control cell from us since
-       its reset, and an echo without it opens nothing.
-     - none yet
+     - Lane 4 bit 299 carries ``echo_valid``. It is set once the endpoint
+       has accepted a control cell from the peer since its reset or its
+       last enable, and an echo without it opens nothing. An accepted
+       restart announcement sets it like any other cell, because the
+       announcement already makes the receiver count every plane in the
+       sender's transmit mask, and older echoes reach the sender in its
+       quiet period. That last point rests on the quiet bound of row C5.
+     - ``crd_echo_valid``, assertions ``a_no_open_unechoed`` and
+       ``a_echo_valid_sent``
    * - C5
      - The argument for C1 needs every cell of the old life to arrive before
        the first normal control cell of the new life is accepted, which rests

@@ -411,7 +411,12 @@ bits 64c+63:64c, and the endpoint fields in lane 4. Bits 495:320 are zero.
        announcements included. It is 0 after reset and while the endpoint
        is disabled, until one is accepted. Zero in a close cell, where the
        receiver ignores it
-   * - 299:256
+   * - 299
+     - ``echo_valid``
+     - Set once this endpoint has accepted a control cell from the peer,
+       announcements included, since its reset or since it was last
+       enabled. Zero in a close cell
+   * - 298:256
      - reserved
      - Zero
 
@@ -852,12 +857,12 @@ in our transmit mask, because its loss rule only waits for such planes
 (`Resequencing and egress`_). ``mask_epoch`` steps in the cycle after our
 active planes gain a plane, so while it holds, the active planes have only
 shrunk since any control cell that carried it. When we accept a control cell
-from the peer whose ``echo_epoch`` equals our ``mask_epoch``, the peer has
-accepted a cell of ours whose ``tx_mask`` covers every plane active now. The
-planes open toward the peer then become those active both in that cycle and
-in the one before. A plane that leaves the active planes closes toward every
-peer. Nothing is open after reset, and a peer that has never echoed our epoch
-gets no credit cell. This adds no wait after a reset, because a flow needs a
+from the peer with ``echo_valid`` set and an ``echo_epoch`` equal to our
+``mask_epoch``, the peer has accepted a cell of ours whose ``tx_mask`` covers
+every plane active now. The planes open toward the peer then become those
+active both in that cycle and in the one before. A plane that leaves the
+active planes closes toward every peer. Nothing is open after reset, and a
+peer that has never echoed our epoch gets no credit cell. This adds no wait after a reset, because a flow needs a
 grant before its first credit cell, and the grant's control cell carries the
 echo. After a plane comes back, the wait is one control cell round trip, at
 most one ``REFRESH`` period and two plane latencies.
@@ -869,6 +874,24 @@ cell takes plane 3, A accepts it 200 cycles later and echoes 6 in its next
 control cell to B. Until that cell reaches B, B's credit cells to A stay on
 planes 0, 1 and 2, so none of them can sit on plane 3 while A's loss rule
 does not wait for plane 3.
+
+An echo without ``echo_valid`` opens nothing. A peer that has just reset
+holds ``echo_epoch`` 0 until it accepts a cell from us, and our epoch can be
+0 too. For example, A resets while B's ``mask_epoch`` is 7 and B's link to
+plane 3 is down. B's sync request with ``tx_mask`` 0111 is still on its way
+to A when plane 3 comes back at B, and B's epoch becomes 0. A's next
+control cell carries ``echo_epoch`` 0 with ``echo_valid`` clear, so B keeps
+plane 3 closed. Once A has accepted the sync request it echoes 7, which no
+longer matches, and plane 3 opens only after A has echoed a cell of B that
+carried it.
+
+A restart needs no rule of its own. When we restart, the peer's first
+valid echo of our new life comes from a cell it sent after accepting our
+announcement, and the announcement has already set our transmit mask in
+its view to all planes. A cell it sent earlier still echoes our previous
+life, but it arrives in our quiet period and is dropped there. When the
+peer restarts, its ``echo_valid`` is clear until it accepts a cell of ours,
+as after a reset.
 
 A credit packet is sent only after rsf_crd has charged it against the flow's
 limit. Among the VOQs that have a complete credit packet, that rsf_crd marks

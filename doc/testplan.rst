@@ -304,6 +304,13 @@ window model.
        back, resynchronizes every flow toward it and forgets its control
        sequence.
      - ``crd_lost_restart``
+   * - A peer's echo of the mask epoch without ``echo_valid`` opens no plane,
+       even when it equals the unit's epoch, in a normal cell and in an
+       announcement. The unit sends its echo without ``echo_valid`` to a peer
+       it has not heard from since reset or since it was last enabled, and
+       with it once it has accepted a cell from that peer (design review row
+       C4).
+     - ``crd_echo_valid``
    * - A packet start races grant updates on one VOQ (design review row B4).
      - ``crd_go_b4``
    * - Table words with one and two flipped bits. One is corrected, two raise
