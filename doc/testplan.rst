@@ -39,7 +39,11 @@ so the tables below only add what a test does beyond them.
        and 64, and the unused credit toward a destination fits its credit
        space.
    * - Counters
-     - Every drop counter read over APB equals the model's count.
+     - Every drop counter read over APB equals the model's count, except
+       ``CTL_STALE``. For it we record every control cell as it reaches an
+       endpoint and work out the smallest and largest count that any judging
+       order and hold-off end allowed by the control sequence rules gives, and
+       the counter must lie in that range.
        ``PKTS_IN`` and ``PKTS_OUT`` equal what the hosts sent and received.
    * - No resync
      - ``RESYNC_CNT`` has not moved since start-up and no grant with

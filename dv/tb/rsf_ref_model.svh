@@ -77,16 +77,6 @@ class rsf_sched_calendar;
   bit [7:0] entry[TB_NUM_PLANES][RSF_SLOTS];
 endclass
 
-// A control cell as judged by the model, kept while it can still swap with a later one
-typedef struct {
-  longint finish;
-  int plane;
-  int seq;
-  bit restart;
-  int tracked;
-  bit tracked_valid;
-} rsf_ctl_seen_t;
-
 class rsf_ref_model;
   rsf_tb_config cfg;
 
@@ -119,11 +109,14 @@ class rsf_ref_model;
   bit quiet[RSF_NUM_EP];
   bit announced[RSF_NUM_EP][RSF_NUM_EP];
 
-  // The design judges control cells of one peer from different planes in either order when they
-  // finish less than CTL_ORDER_WINDOW cycles apart, because the plane receive buffers are drained
-  // round robin.
-  localparam int CTL_ORDER_WINDOW = 72;
-  rsf_ctl_seen_t ctl_recent[RSF_NUM_EP][RSF_NUM_EP][$];
+  // The model judges control cells in arrival order, lower plane first within a cycle. The design
+  // may take close cells of one peer in another order, so every cell judged since the receiver's
+  // last reset is kept for the stale range at the end. The receiver's quiet period ends after the
+  // last announcement it sent and before its first normal cell reached a peer.
+  localparam int CTL_ORDER_WINDOW = rsf_ctl_stale_range::ORDER_WINDOW;
+  rsf_ctl_arrival_t ctl_log[RSF_NUM_EP][RSF_NUM_EP][$];
+  longint quiet_from[RSF_NUM_EP];
+  longint quiet_until[RSF_NUM_EP];
 
   // Hold-off after a change between announcements and normal cells. The receiver drops the kind it
   // left for nine ticks of a timer that ticks every QUIET / 16 cycles, so for more than 8 and at
@@ -132,15 +125,6 @@ class rsf_ref_model;
   bit ctl_last_restart[RSF_NUM_EP][RSF_NUM_EP];
   longint ctl_change_at[RSF_NUM_EP][RSF_NUM_EP];
 
-  // CTL_STALE may read this many above or below the model. Every pair of close cells whose order
-  // decides a verdict moves the count by one at most, and only toward the order the model did not
-  // take: a pair judged in sequence order here can add a stale cell, and one judged out of order
-  // can save one. A pair with an announcement can go both ways. A cell within CTL_ORDER_WINDOW of
-  // either end of the hold-off is taken as held here and may be judged as not held, which can save
-  // one count. Under load most control cells of a peer finish within 72 cycles of the next, so
-  // these bounds reach hundreds, and the scoreboard holds each side to 2 + 5% of the count.
-  int ctl_stale_above[RSF_NUM_EP];
-  int ctl_stale_below[RSF_NUM_EP];
   int limit[TB_NUM_FLOWS];
   bit limit_valid[TB_NUM_FLOWS];
   int seq_next[TB_NUM_FLOWS];
@@ -245,6 +229,7 @@ class rsf_ref_model;
     foreach (quiet[e]) quiet[e] = 1;
     foreach (announced[e, peer]) announced[e][peer] = 1;
     foreach (ctl_change_at[e, peer]) ctl_change_at[e][peer] = -1;
+    foreach (quiet_until[e]) quiet_until[e] = SCHED_FOREVER;
   endfunction
 
   function rsf_packet new_packet(int src, int dst, int cls, int len);
@@ -455,8 +440,8 @@ class rsf_ref_model;
       end
     end
     for (int r = 0; r < RSF_NUM_DROPS; r++) exp_drop[ep][r] = 0;
-    ctl_stale_above[ep] = 0;
-    ctl_stale_below[ep] = 0;
+    quiet_from[ep] = 0;
+    quiet_until[ep] = SCHED_FOREVER;
     sched_reset(ep);
     was_reset[ep] = 1;
     quiet[ep] = 1;
@@ -468,7 +453,7 @@ class rsf_ref_model;
     for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
       ctl_seq_valid[ep][peer] = 0;
       ctl_change_at[ep][peer] = -1;
-      ctl_recent[ep][peer].delete();
+      ctl_log[ep][peer].delete();
       announced[ep][peer] = 0;
       free_mask[peer][RSF_DROP_ING_FLUSH] = 1;
       for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) free_mask[peer][r] = 1;
@@ -510,11 +495,14 @@ class rsf_ref_model;
     int peer = h.src;
 
     if (restart) announced[peer][ep] = 1;
-    else if (announced[peer][ep]) quiet[peer] = 0;
+    else if (announced[peer][ep] && quiet[peer]) begin
+      quiet[peer] = 0;
+      quiet_until[peer] = now;
+    end
     if (src_refused[ep][peer]) return 0;
     // A close cell goes to the resequencer alone and never meets the control sequence check
     if (payload[RSF_CTL_CLOSE]) return 0;
-    note_ctl_order(ep, peer, h.seq, restart, plane, now);
+    log_ctl(ep, peer, h.seq, restart, plane, now);
 
     // Kind left at the last change, still held off
     if (ctl_seq_valid[ep][peer] && ctl_change_at[ep][peer] >= 0 &&
@@ -523,8 +511,6 @@ class rsf_ref_model;
       longint since = now - ctl_change_at[ep][peer];
       if (since < 9 * tick + CTL_ORDER_WINDOW) begin
         bit counted = restart || !quiet[ep];
-        bit stale_anyway = !restart && !ctl_ahead(h.seq, ctl_seq[ep][peer], 1);
-        if (counted && !stale_anyway && since > 8 * tick - CTL_ORDER_WINDOW) ctl_stale_below[ep]++;
         if (counted) exp_drop[ep][RSF_DROP_CTL_STALE]++;
         return 0;
       end
@@ -571,41 +557,27 @@ class rsf_ref_model;
     return 1;
   endfunction
 
-  function bit ctl_ahead(int seq, int tracked, bit tracked_valid);
-    int ahead = rsf_seq_diff(seq, tracked);
-    return !tracked_valid || (ahead != 0 && ahead < RSF_SEQ_HALF);
+  function void log_ctl(int ep, int peer, int seq, bit restart, int plane, longint now);
+    rsf_ctl_arrival_t arrival;
+    arrival.start = now;
+    arrival.plane = plane;
+    arrival.seq = seq;
+    arrival.restart = restart;
+    ctl_log[ep][peer].push_back(arrival);
   endfunction
 
-  // Close pairs from different planes whose order decides a stale verdict. Swapping such a pair
-  // only matters when both cells were ahead of the value tracked before the earlier one, or when
-  // either is a restart announcement.
-  function void note_ctl_order(int ep, int peer, int seq, bit restart, int plane, longint now);
-    rsf_ctl_seen_t seen;
+  // An announcement leaving ep bounds its quiet end from below. One sent after the model saw the
+  // quiet period end is a design fault that the range does not hide.
+  function void announcement_sent(int ep, longint start);
+    if (quiet[ep] && start - CTL_ORDER_WINDOW > quiet_from[ep])
+      quiet_from[ep] = start - CTL_ORDER_WINDOW;
+  endfunction
 
-    while (ctl_recent[ep][peer].size() > 0 &&
-           now - ctl_recent[ep][peer][0].finish >= CTL_ORDER_WINDOW)
-      void'(ctl_recent[ep][peer].pop_front());
-
-    foreach (ctl_recent[ep][peer][i]) begin
-      rsf_ctl_seen_t earlier = ctl_recent[ep][peer][i];
-      if (earlier.plane == plane || earlier.seq == seq) continue;
-      if (restart || earlier.restart) begin
-        ctl_stale_above[ep]++;
-        ctl_stale_below[ep]++;
-      end else if (ctl_ahead(earlier.seq, earlier.tracked, earlier.tracked_valid) &&
-                   ctl_ahead(seq, earlier.tracked, earlier.tracked_valid)) begin
-        if (ctl_ahead(seq, earlier.seq, 1)) ctl_stale_above[ep]++;
-        else ctl_stale_below[ep]++;
-      end
-    end
-
-    seen.finish = now;
-    seen.plane = plane;
-    seen.seq = seq;
-    seen.restart = restart;
-    seen.tracked = ctl_seq[ep][peer];
-    seen.tracked_valid = ctl_seq_valid[ep][peer];
-    ctl_recent[ep][peer].push_back(seen);
+  // Smallest and largest CTL_STALE count at ep that any allowed judging order gives
+  function void ctl_stale_range(int ep, output int low, output int high,
+                                output int peer_low[RSF_NUM_EP], output int peer_high[RSF_NUM_EP]);
+    rsf_ctl_stale_range bounds = new(quiet_cycles);
+    bounds.range(ctl_log[ep], quiet_from[ep], quiet_until[ep], low, high, peer_low, peer_high);
   endfunction
 
   // Fault rules, checked on every cell entering a plane

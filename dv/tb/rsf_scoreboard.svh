@@ -216,8 +216,11 @@ class rsf_scoreboard;
 
   // Cell complete at a plane input; returns 0 pass, 1 drop, 2 corrupt
   function int link_in(int plane, int ep, rsf_cell item, longint now);
-    check_stamp(ep, rsf_decode_hdr(item.hdr), now - (RSF_CELL_BEATS - 1));
+    rsf_hdr_t h = rsf_decode_hdr(item.hdr);
+    check_stamp(ep, h, now - (RSF_CELL_BEATS - 1));
     if (!link_check(plane, ep, item, now)) return 1;
+    if (h.kind == RSF_KIND_CTRL && item.payload[RSF_CTL_RESTART])
+      model.announcement_sent(ep, now - (RSF_CELL_BEATS - 1));
     trace("in", plane, item, now);
     return model.match_fault(plane, ep, rsf_decode_hdr(item.hdr), item.payload, now);
   endfunction
@@ -749,44 +752,62 @@ class rsf_scoreboard;
   function void check_drops(int ep, int counts[RSF_NUM_DROPS]);
     int group = counts[RSF_DROP_RSM_GAP] + counts[RSF_DROP_RSM_NO_SOP] + counts[RSF_DROP_RSM_LENGTH];
     bit [RSF_NUM_DROPS-1:0] group_mask = 0;
+    int stale_low, stale_high;
+    int peer_low[RSF_NUM_EP];
+    int peer_high[RSF_NUM_EP];
     group_mask[RSF_DROP_RSM_GAP] = 1;
     group_mask[RSF_DROP_RSM_NO_SOP] = 1;
     group_mask[RSF_DROP_RSM_LENGTH] = 1;
+
+    model.ctl_stale_range(ep, stale_low, stale_high, peer_low, peer_high);
+    for (int peer = 0; peer < RSF_NUM_EP; peer++)
+      if (model.ctl_log[ep][peer].size() != 0)
+        $display("ep%0d: control cells from ep%0d %0d, CTL_STALE from them %0d to %0d", ep, peer,
+                 model.ctl_log[ep][peer].size(), peer_low[peer], peer_high[peer]);
+
+    // The model drops a normal cell as quiet up to the cycle in which it sees the quiet period
+    // end, later than the design can, so its own count is only reported against the range.
+    if (model.exp_drop[ep][RSF_DROP_CTL_STALE] < stale_low ||
+        model.exp_drop[ep][RSF_DROP_CTL_STALE] > stale_high)
+      $display("ep%0d: model counts %0d CTL_STALE, outside the allowed %0d to %0d", ep,
+               model.exp_drop[ep][RSF_DROP_CTL_STALE], stale_low, stale_high);
+
     for (int r = 0; r < RSF_NUM_DROPS; r++) begin
-      // The swaps of close control cells that the specification allows give a bound of hundreds
-      // under load, so each side is cut to 2 + 5% of the count. That is tighter than the
-      // specification, and a correct design could exceed it in a busy test.
-      int cap = 2 + model.exp_drop[ep][r] / 20;
-      int above = r != RSF_DROP_CTL_STALE ? 0 :
-          model.ctl_stale_above[ep] < cap ? model.ctl_stale_above[ep] : cap;
-      int below = r != RSF_DROP_CTL_STALE ? 0 :
-          model.ctl_stale_below[ep] < cap ? model.ctl_stale_below[ep] : cap;
+      bit ranged = r == RSF_DROP_CTL_STALE;
       int late = r == RSF_DROP_ROB_WINDOW ? model.window_maybe[ep] : 0;
       string late_text = late != 0 ? $sformatf(" + up to %0d", late) : "";
+      string range_text = "";
+      string free_text = "";
       int distance = counts[r] - model.exp_drop[ep][r];
-      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || above != 0 || below != 0 || late != 0)
+      if (ranged) range_text = $sformatf(", allowed %0d to %0d", stale_low, stale_high);
+      if (model.free_mask[ep][r]) free_text = ", not predicted";
+      if (counts[r] != 0 || model.exp_drop[ep][r] != 0 || (ranged && stale_high != 0) || late != 0)
         $display(
             "ep%0d drop counter %0d: %0d (model %0d%s%s%s)",
             ep,
             r,
             counts[r],
             model.exp_drop[ep][r],
-            above != 0 || below != 0 ? $sformatf(" -%0d/+%0d", below, above) : "",
+            range_text,
             late_text,
-            model.free_mask[ep][r] ? ", not predicted" : ""
+            free_text
         );
       if (model.free_mask[ep][r] || group_mask[r]) continue;
       if (model.sched_on && is_sched_reason(r)) continue;
-      if (distance > above + late || distance < -below ||
-          (counts[r] == 0 && model.exp_drop[ep][r] != 0))
+      if (ranged) begin
+        if (counts[r] < stale_low || counts[r] > stale_high) begin
+          error($sformatf("ep%0d: drop counter %0d reads %0d, allowed %0d to %0d (model %0d)", ep,
+                          r, counts[r], stale_low, stale_high, model.exp_drop[ep][r]));
+          dump_ctl(ep);
+        end
+      end else if (distance > late || distance < 0 ||
+                   (counts[r] == 0 && model.exp_drop[ep][r] != 0))
         error($sformatf(
-              "ep%0d: drop counter %0d reads %0d, model expects %0d -%0d/+%0d%s",
+              "ep%0d: drop counter %0d reads %0d, model expects %0d%s",
               ep,
               r,
               counts[r],
               model.exp_drop[ep][r],
-              below,
-              above,
               late_text
               ));
     end
@@ -800,6 +821,45 @@ class rsf_scoreboard;
             model.gap_group(ep),
             model.gap_maybe[ep] != 0 ? $sformatf(" + up to %0d", model.gap_maybe[ep]) : ""
             ));
+  endfunction
+
+  // Control cells at ep that can change a stale verdict: announcements, cells behind the newest
+  // sequence seen and cells near the quiet end, each with its neighbours within the order window
+  function void dump_ctl(int ep);
+    localparam int WINDOW = rsf_ref_model::CTL_ORDER_WINDOW;
+    $display("ep%0d: quiet period ends between cycles %0d and %0d", ep, model.quiet_from[ep],
+             model.quiet_until[ep]);
+    for (int peer = 0; peer < RSF_NUM_EP; peer++) begin
+      rsf_ctl_arrival_t cells[$] = model.ctl_log[ep][peer];
+      bit notable[] = new[cells.size()];
+      bit shown[] = new[cells.size()];
+      int newest = -1;
+      int lines = 0;
+
+      foreach (cells[i]) begin
+        int diff = newest < 0 ? 1 : rsf_seq_diff(cells[i].seq, newest);
+        notable[i] = cells[i].restart || diff == 0 || diff >= RSF_SEQ_HALF ||
+            (cells[i].start + RSF_CELL_BEATS + WINDOW > model.quiet_from[ep] &&
+             cells[i].start < model.quiet_until[ep]);
+        if (!cells[i].restart && (diff != 0 && diff < RSF_SEQ_HALF)) newest = cells[i].seq;
+        if (cells[i].restart) newest = cells[i].seq;
+      end
+      foreach (cells[i])
+        if (notable[i])
+          foreach (cells[j])
+            if (cells[j].start > cells[i].start - WINDOW && cells[j].start < cells[i].start + WINDOW)
+              shown[j] = 1;
+      foreach (cells[i]) begin
+        if (!shown[i]) continue;
+        if (lines == 200) begin
+          $display("ep%0d from ep%0d: more cells left out", ep, peer);
+          break;
+        end
+        $display("ep%0d from ep%0d: cycle %0d plane %0d seq %0d%s", ep, peer, cells[i].start,
+                 cells[i].plane, cells[i].seq, cells[i].restart ? " announcement" : "");
+        lines++;
+      end
+    end
   endfunction
 
   function bit is_sched_reason(int r);

@@ -15,6 +15,7 @@ package rsf_tb_pkg;
 
   `include "rsf_tb_util.svh"
   `include "rsf_packet.svh"
+  `include "rsf_ctl_stale.svh"
   `include "rsf_ref_model.svh"
   `include "rsf_scoreboard.svh"
   `include "rsf_plane_model.svh"

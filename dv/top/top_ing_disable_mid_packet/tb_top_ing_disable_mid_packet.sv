@@ -15,7 +15,7 @@ module tb_top_ing_disable_mid_packet;
     for (int peer = 0; peer < TB_NUM_EP; peer++) begin
       if (peer == SRC) continue;
       tb_top.h.model.ctl_seq_valid[SRC][peer] = 0;
-      tb_top.h.model.ctl_recent[SRC][peer].delete();
+      tb_top.h.model.ctl_log[SRC][peer].delete();
       for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) begin
         tb_top.h.model.free_mask[peer][r] = 1;
         tb_top.h.model.free_mask[SRC][r] = 1;
