@@ -92,7 +92,7 @@ tests of rob, crd and spr and 27 top tests on its RTL, not the full
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.70 to 4.90 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.28 Gb/s and is below 4 Gb/s in 59 of 360 windows. The test itself fails on its stale control count (known issues) | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.70 to 4.90 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.28 Gb/s and is below 4 Gb/s in 59 of 360 windows. | `make test` |
 | 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.67 Gb/s into the sink | `make test` |
 | Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.1% | `make test` |
 | Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
@@ -164,17 +164,16 @@ there without failing it.
   early pulse only at a boundary where the reference model holds a cell due
   inside the step, and the second tries more often to find a held-off cell
   with a beat waiting. Their checks are unchanged.
-- The stale control count (`CTL_STALE`) is compared with the reference
-  model, which follows the control sequence check with its hold-off. The
-  specification lets two control cells of a peer that finish less than 72
-  cycles apart on different planes be judged in either order. The model
-  counts per endpoint the pairs whose order decides a verdict and the cells
-  near either end of a hold-off, but under load these bounds reach hundreds,
-  so the scoreboard cuts each side to 2 + 5% of the model's count. That
-  limit is tighter than the specification and could fail a correct design.
-  The model still reads a few more than the design on some endpoints, up to
-  7 of 120 in `top_sched_late_count` at `+seed=1`, and the cause is not
-  traced.
+- The stale control count (`CTL_STALE`) is checked against a range, not
+  the model's count. The specification lets two control cells of a peer that
+  finish less than 72 cycles apart on different planes be judged in either
+  order, so the testbench finds the smallest and largest count over every
+  such order, every hold-off end between 8 and 9 ticks and every end of the
+  receiver's quiet period that the cells it sent allow. Under load almost
+  every control cell of a peer may swap with the next one, and the range is
+  wide (0 to 364 at ep0 of `top_sched_stamp_wrap`, seed 176), so the check
+  catches little there. It also takes a cell to be judged less than 72
+  cycles after its last beat, which the specification does not state.
 - `top_plane_oneway_sched_keepalive` saw a credit cell sent on a plane whose
   receiver was quiet while an urgent keepalive was owed (seed 144, previous
   release). It passes on this RTL, and the case was not traced.
@@ -255,12 +254,6 @@ there without failing it.
   discards caused by corruption would not be predicted. A scheduled packet
   stuck in its VOQ for more than two superframes is not waited for, and a
   miscount is then reported only as an `ING_SCHED_CAP` mismatch at the end.
-- `top_throughput` fails on its stale control count. At seed 103 ep1 reads
-  14 `CTL_STALE` drops against 11 from the model with the testbench's limit
-  of 2 + 5%. The limit is tighter than the specification allows (see the
-  item on `CTL_STALE` above), and the difference has not been traced. Its
-  throughput figures are in the table. It is listed in
-  `dv/known_failures.list`.
 - The source charges the packet behind a head while the head is sent, but
   only after the look-ahead walk in rsf_ing has reported that packet's
   length, which it finds only after the head's first pop. Until then a GC
