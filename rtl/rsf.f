@@ -34,6 +34,7 @@ rtl/crd/rsf_crd_sched.v
 rtl/crd/rsf_crd_space.v
 rtl/crd/rsf_crd_src.v
 rtl/crd/rsf_crd_src_arb.v
+rtl/crd/rsf_crd_src_flow.v
 rtl/crd/rsf_crd_src_out.v
 rtl/crd/rsf_crd_table.v
 

@@ -1,8 +1,9 @@
 // Request arbiter of the source pipeline. A packet go from spr always wins,
 // so its answer comes exactly four cycles after the request. Then come the
-// scan, VOQ updates from their queue, peer unsyncs, grant lanes and the
-// refresh. VOQ updates and grant lanes take turns, and upd_ready holds the
-// flush walk of rsf_ing while a lane waits or updates queue up.
+// scan, VOQ updates from their queue, peer unsyncs, control cells and the
+// refresh. A control cell takes one slot for all its grant lanes. VOQ updates
+// and control cells take turns, and upd_ready holds the flush walk of rsf_ing
+// while a cell waits or updates queue up.
 module rsf_crd_src_arb (
     clk,
     rst_n,
@@ -44,7 +45,11 @@ module rsf_crd_src_arb (
 
   // VOQ update: {head_new, next_len, head_sched, head_len, cells}
   localparam integer IngW = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
-  localparam integer ArgW = IngW;
+
+  // The payload is a VOQ update or the four grant lanes of a control cell,
+  // which are the wider.
+  localparam integer PayloadW = RSF_NUM_CLASSES * GntW;
+  localparam integer ArgW = RSF_CLASS_W + PayloadW;
 
   // same codes as in rsf_crd_src
   localparam [2:0] OpInit = 3'd0;
@@ -55,8 +60,8 @@ module rsf_crd_src_arb (
   localparam [2:0] OpClear = 3'd5;
   localparam [2:0] OpRefresh = 3'd6;
 
-  // request: {valid, op, index, argument}
-  localparam integer ReqStageW = 1 + 3 + RSF_VOQ_W + ArgW;
+  // request: {valid, op, peer, class, payload}
+  localparam integer ReqStageW = 1 + 3 + RSF_EP_W + ArgW;
 
   // update queue levels
   localparam [4:0] IngUrgent = 5'd8;
@@ -82,7 +87,7 @@ module rsf_crd_src_arb (
   output wire lane_done;
   input wire [RSF_NUM_EP-1:0] unsync_mask;
   input wire refresh_turn;
-  input wire [RSF_VOQ_W-1:0] refresh_idx;
+  input wire [RSF_EP_W-1:0] refresh_idx;
   output wire scan_active;
   output wire scan_init;
   output reg idle_slot;
@@ -101,8 +106,7 @@ module rsf_crd_src_arb (
   wire [  RSF_VOQ_W-1:0] scan_idx;
   wire                   unsync_active;
   wire [  RSF_VOQ_W-1:0] unsync_idx;
-  wire [RSF_CLASS_W-1:0] lane_pick;
-  wire [       GntW-1:0] lane_sel;
+  reg                    lane_any;
   wire                   lane_ready;
   reg                    take_go;
   reg                    take_scan;
@@ -115,6 +119,10 @@ module rsf_crd_src_arb (
   // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   unused_forget;
+  wire                   unused_lane_ready;
+  wire [RSF_CLASS_W-1:0] unused_lane_pick;
+  wire [       GntW-1:0] unused_lane_sel;
+  wire                   unused_lane_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // VOQ updates wait here while a go or the scan after reset holds the
@@ -146,6 +154,8 @@ module rsf_crd_src_arb (
 
   assign ing_overflow = ing_voq_upd_valid && ing_full;
 
+  // The feed gives only the scan and the unsyncs here, because this pipeline
+  // takes the lanes of a control cell together.
   rsf_crd_feed #(
       .LANE_W(GntW)
   ) u_feed (
@@ -155,28 +165,40 @@ module rsf_crd_src_arb (
       .clear        (clear),
       .unsync_mask  (unsync_mask),
       .forget_mask  ({RSF_NUM_EP{1'b0}}),
-      .lane_valid   (lane_valid),
-      .lane_bits    (lane_bits),
+      .lane_valid   (1'b0),
+      .lane_bits    ({(RSF_NUM_CLASSES * GntW) {1'b0}}),
       .take_scan    (take_scan),
       .take_unsync  (take_unsync),
-      .take_lane    (take_lane),
+      .take_lane    (1'b0),
       .scan_active  (scan_active),
       .scan_init    (scan_init),
       .scan_idx     (scan_idx),
       .unsync_active(unsync_active),
       .unsync_idx   (unsync_idx),
       .unsync_forget(unused_forget),
-      .lane_ready   (lane_ready),
-      .lane_pick    (lane_pick),
-      .lane_sel     (lane_sel),
-      .lane_done    (lane_done),
+      .lane_ready   (unused_lane_ready),
+      .lane_pick    (unused_lane_pick),
+      .lane_sel     (unused_lane_sel),
+      .lane_done    (unused_lane_done),
       .parity_err   (reg_err[1])
   );
 
-  // VOQ updates take turns with the grant lanes. They go first once their
+  // A cell whose lanes are all empty is released without a slot.
+  always @* begin : p_lane_any
+    integer k;
+    lane_any = 1'b0;
+    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+      lane_any = lane_any | lane_bits[k*GntW+GntW-1];
+    end
+  end
+
+  assign lane_ready = lane_valid && lane_any;
+  assign lane_done  = lane_valid && (!lane_any || take_lane);
+
+  // VOQ updates take turns with the control cells. They go first once their
   // queue is half full, because pops and appends in rsf_ing do not wait,
   // but only an overload of those gets the queue that far.
-  assign ing_first = !lane_ready || ing_turn_q || (ing_count >= IngUrgent);
+  assign ing_first  = !lane_ready || ing_turn_q || (ing_count >= IngUrgent);
 
   rsf_preg #(
       .WIDTH(1)
@@ -202,15 +224,15 @@ module rsf_crd_src_arb (
     take_refresh = idle_slot && refresh_turn;
     s0_d = {ReqStageW{1'b0}};
     if (take_go) begin
-      s0_d = {1'b1, OpGo, spr_go_voq, {ArgW{1'b0}}};
+      s0_d = {1'b1, OpGo, spr_go_voq, {PayloadW{1'b0}}};
     end else if (take_scan) begin
-      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
+      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {PayloadW{1'b0}}};
     end else if (take_ing) begin
-      s0_d = {1'b1, OpIng, ing_voq, ing_head};
+      s0_d = {1'b1, OpIng, ing_voq, {(PayloadW - IngW) {1'b0}}, ing_head};
     end else if (take_unsync) begin
-      s0_d = {1'b1, OpUnsync, unsync_idx, {ArgW{1'b0}}};
+      s0_d = {1'b1, OpUnsync, unsync_idx, {PayloadW{1'b0}}};
     end else if (take_lane) begin
-      s0_d = {1'b1, OpGrant, lane_peer, lane_pick, {(ArgW - GntW) {1'b0}}, lane_sel};
+      s0_d = {1'b1, OpGrant, lane_peer, {RSF_CLASS_W{1'b0}}, lane_bits};
     end else if (take_refresh) begin
       s0_d = {1'b1, OpRefresh, refresh_idx, {ArgW{1'b0}}};
     end else begin
@@ -220,8 +242,8 @@ module rsf_crd_src_arb (
 
   assign ing_pop = take_ing;
 
-  // Flush steps of rsf_ing may wait, so they get only the slots that no lane
-  // and no other update needs. The ready is registered, so up to two steps
+  // Flush steps of rsf_ing may wait, so they get only the slots that no
+  // control cell and no other update needs. The ready is registered, so up to two steps
   // are still on their way when it falls.
   rsf_preg #(
       .WIDTH(1)

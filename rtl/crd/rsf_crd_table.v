@@ -3,7 +3,8 @@
 // the word is checked and registered in s1, and in s2 the newest of the
 // three words still on their way into the RAM replaces it when the index
 // matches. The new word is encoded and written in s3. A word wider than one
-// SECDED codeword is kept in two RAMs that share the address.
+// SECDED codeword is cut into parts of LOW_W bits, each in its own RAM, and
+// the RAMs share the address.
 module rsf_crd_table #(
     parameter integer IDX_W  = 6,
     parameter integer ARG_W  = 41,
@@ -34,7 +35,7 @@ module rsf_crd_table #(
 );
 
   localparam integer Depth = 1 << IDX_W;
-  localparam integer HighW = (WORD_W > LOW_W) ? WORD_W - LOW_W : 1;
+  localparam integer Parts = (WORD_W + LOW_W - 1) / LOW_W;
   localparam integer HistW = 1 + IDX_W + WORD_W;
   localparam integer ReqW = 1 + 3 + IDX_W + ARG_W;
 
@@ -65,7 +66,8 @@ module rsf_crd_table #(
   wire [ LOW_W+7:0] low_raw;
   wire [      63:0] low_fixed;
   wire [WORD_W-1:0] fixed_word;
-  wire [       1:0] ram_single;
+  wire [ Parts-1:0] part_single;
+  wire [ Parts-1:0] part_double;
   wire [WORD_W-1:0] word_q;
   wire [ HistW-1:0] w1_q;
 
@@ -158,8 +160,8 @@ module rsf_crd_table #(
       .data      ({{(64 - LOW_W) {1'b0}}, low_raw[LOW_W-1:0]}),
       .check     (low_raw[LOW_W+:8]),
       .data_out  (low_fixed),
-      .err_single(ram_single[0]),
-      .err_double(ram_double[0])
+      .err_single(part_single[0]),
+      .err_double(part_double[0])
   );
 
   rsf_secded_enc u_low_enc (
@@ -170,20 +172,27 @@ module rsf_crd_table #(
 
   assign unused_low_pad = low_fixed[63:LOW_W];
 
+  assign fixed_word[LOW_W-1:0] = low_fixed[LOW_W-1:0];
+
+  // parts above the first, the last one may be narrower
+  genvar k;
   generate
-    if (WORD_W > LOW_W) begin : g_high
-      wire [ HighW+7:0] high_raw;
+    for (k = 1; k < Parts; k = k + 1) begin : g_high
+      localparam integer PartLo = k * LOW_W;
+      localparam integer PartW = (WORD_W - PartLo < LOW_W) ? WORD_W - PartLo : LOW_W;
+
+      wire [ PartW+7:0] high_raw;
       wire [      63:0] high_fixed;
       wire [       7:0] high_check;
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [63-HighW:0] unused_high_pad;
-      wire [ HighW+7:0] unused_high_b;
+      wire [63-PartW:0] unused_high_pad;
+      wire [ PartW+7:0] unused_high_b;
       /* verilator lint_on UNUSEDSIGNAL */
 
       rsf_ram_2p #(
           .DEPTH (Depth),
-          .WIDTH (HighW + 8),
+          .WIDTH (PartW + 8),
           .ADDR_W(IDX_W)
       ) u_high (
           .clk    (clk),
@@ -191,37 +200,36 @@ module rsf_crd_table #(
           .a_en   (rd_en),
           .a_we   (1'b0),
           .a_addr (rd_idx),
-          .a_wdata({(HighW + 8) {1'b0}}),
+          .a_wdata({(PartW + 8) {1'b0}}),
           .a_rdata(high_raw),
           .b_en   (s3_write),
           .b_we   (1'b1),
           .b_addr (s3_idx),
-          .b_wdata({high_check, s3_word[WORD_W-1:LOW_W]}),
+          .b_wdata({high_check, s3_word[PartLo+:PartW]}),
           .b_rdata(unused_high_b)
       );
 
       rsf_secded_dec u_high_dec (
-          .data      ({{(64 - HighW) {1'b0}}, high_raw[HighW-1:0]}),
-          .check     (high_raw[HighW+:8]),
+          .data      ({{(64 - PartW) {1'b0}}, high_raw[PartW-1:0]}),
+          .check     (high_raw[PartW+:8]),
           .data_out  (high_fixed),
-          .err_single(ram_single[1]),
-          .err_double(ram_double[1])
+          .err_single(part_single[k]),
+          .err_double(part_double[k])
       );
 
       rsf_secded_enc u_high_enc (
-          .data ({{(64 - HighW) {1'b0}}, s3_word[WORD_W-1:LOW_W]}),
+          .data ({{(64 - PartW) {1'b0}}, s3_word[PartLo+:PartW]}),
           .lat  (lat),
           .check(high_check)
       );
 
-      assign unused_high_pad = high_fixed[63:HighW];
-      assign fixed_word = {high_fixed[HighW-1:0], low_fixed[LOW_W-1:0]};
-    end else begin : g_one
-      assign fixed_word = low_fixed[WORD_W-1:0];
-      assign ram_single[1] = 1'b0;
-      assign ram_double[1] = 1'b0;
+      assign unused_high_pad = high_fixed[63:PartW];
+      assign fixed_word[PartLo+:PartW] = high_fixed[PartW-1:0];
     end
   endgenerate
+
+  // flags of the first part and of all others
+  assign ram_double = {|(part_double >> 1), part_double[0]};
 
   // The word is zeroed when it is not checked because words not yet written
   // by the scan after reset read as X and would load it into the parity.
@@ -244,7 +252,7 @@ module rsf_crd_table #(
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    ({check && (|ram_single), check && (|ram_double)}),
+      .d    ({check && (|part_single), check && (|part_double)}),
       .q    (ecc_q),
       .err  (reg_err[1])
   );

@@ -4,11 +4,13 @@ module tb_crd_ecc;
 
   // request stage layout of the two pipelines: {valid, op, index, argument}
   localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
-  localparam int SRC_ARG_W = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
+  // A source entry is the word of a peer with its four flows, and the class
+  // heads the source argument.
+  localparam int SRC_ARG_W = RSF_CLASS_W + RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + RSF_SEQ_W);
   localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
-  localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
+  localparam int SRC_VALID = SRC_ARG_W + RSF_EP_W + 3;
   localparam int DST_WORD_W = 89;
-  localparam int SRC_WORD_W = 55;
+  localparam int SRC_WORD_W = 4 * 55;
   localparam int LIMIT = 600;
 
   logic clk = 1'b0;
@@ -28,7 +30,7 @@ module tb_crd_ecc;
 
   function automatic bit src_out(int v);
     return harness.dut.u_src.s1_q[SRC_VALID] &&
-           int'(harness.dut.u_src.s1_q[SRC_ARG_W+:RSF_VOQ_W]) == v;
+           int'(harness.dut.u_src.s1_q[SRC_ARG_W+:RSF_EP_W]) == v / RSF_NUM_CLASSES;
   endfunction
 
   // A word is flipped only while no request for it is in a pipeline, since a
@@ -41,10 +43,11 @@ module tb_crd_ecc;
   endfunction
 
   function automatic bit src_busy(int v);
-    return (harness.dut.u_src.s0_q[SRC_VALID] && int'(harness.dut.u_src.s0_q[SRC_ARG_W+:RSF_VOQ_W]) == v) ||
+    int p = v / RSF_NUM_CLASSES;
+    return (harness.dut.u_src.s0_q[SRC_VALID] && int'(harness.dut.u_src.s0_q[SRC_ARG_W+:RSF_EP_W]) == p) ||
            src_out(v) ||
-           (harness.dut.u_src.s2_q[SRC_VALID] && int'(harness.dut.u_src.s2_q[SRC_ARG_W+:RSF_VOQ_W]) == v) ||
-           (harness.dut.u_src.s3_q[SRC_WORD_W+RSF_VOQ_W] && int'(harness.dut.u_src.s3_q[SRC_WORD_W+:RSF_VOQ_W]) == v);
+           (harness.dut.u_src.s2_q[SRC_VALID] && int'(harness.dut.u_src.s2_q[SRC_ARG_W+:RSF_EP_W]) == p) ||
+           (harness.dut.u_src.s3_q[SRC_WORD_W+RSF_EP_W] && int'(harness.dut.u_src.s3_q[SRC_WORD_W+:RSF_EP_W]) == p);
   endfunction
 
   task automatic wait_idle(bit dst, int index);
@@ -103,8 +106,9 @@ module tb_crd_ecc;
     // the fail-silent reaction.
     env.ecc_expected = 1;
     wait_idle(0, 3);
-    harness.dut.u_src.u_table.u_low.mem_q[3][5] ^= 1'b1;
-    harness.dut.u_src.u_table.u_low.mem_q[3][30] ^= 1'b1;
+    // VOQ 3 is the last quarter of peer 0's word, in a RAM of its own
+    harness.dut.u_src.u_table.g_high[3].u_high.mem_q[0][5] ^= 1'b1;
+    harness.dut.u_src.u_table.g_high[3].u_high.mem_q[0][30] ^= 1'b1;
     expect_flag(0, 3, RSF_CHK_ECC2, "VOQ 3, two bits");
     wait_idle(1, 0);
     harness.dut.u_dst.u_table.u_low.mem_q[0][32] ^= 1'b1;

@@ -4,13 +4,15 @@ module tb_crd_same_window;
 
   localparam int BURSTS = 300;
 
-  // stage layouts: request {valid, op, index, argument}, written word {write, index, word}
+  // stage layouts: request {valid, op, index, argument}, written word {write, index, word}.
+  // A source entry is the word of a peer with its four flows, and the class
+  // heads the source argument.
   localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
-  localparam int SRC_ARG_W = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
+  localparam int SRC_ARG_W = RSF_CLASS_W + RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + RSF_SEQ_W);
   localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
-  localparam int SRC_VALID = SRC_ARG_W + RSF_VOQ_W + 3;
+  localparam int SRC_VALID = SRC_ARG_W + RSF_EP_W + 3;
   localparam int DST_WORD_W = 89;
-  localparam int SRC_WORD_W = 55;
+  localparam int SRC_WORD_W = 4 * 55;
 
   // opcodes that must meet a write of the same entry still in flight
   localparam int DST_LANE = 1;
@@ -47,14 +49,14 @@ module tb_crd_same_window;
   endfunction
 
   function automatic int src_forward();
-    int idx = int'(harness.dut.u_src.s2_q[SRC_ARG_W+:RSF_VOQ_W]);
+    int idx = int'(harness.dut.u_src.s2_q[SRC_ARG_W+:RSF_EP_W]);
     if (!harness.dut.u_src.s2_q[SRC_VALID]) return 0;
-    if (harness.dut.u_src.s3_q[SRC_WORD_W+RSF_VOQ_W] &&
-        int'(harness.dut.u_src.s3_q[SRC_WORD_W+:RSF_VOQ_W]) == idx) return 1;
-    if ((harness.dut.u_src.u_table.w1_q[SRC_WORD_W+RSF_VOQ_W] &&
-         int'(harness.dut.u_src.u_table.w1_q[SRC_WORD_W+:RSF_VOQ_W]) == idx) ||
-        (harness.dut.u_src.u_table.w2_q[SRC_WORD_W+RSF_VOQ_W] &&
-         int'(harness.dut.u_src.u_table.w2_q[SRC_WORD_W+:RSF_VOQ_W]) == idx)) return 2;
+    if (harness.dut.u_src.s3_q[SRC_WORD_W+RSF_EP_W] &&
+        int'(harness.dut.u_src.s3_q[SRC_WORD_W+:RSF_EP_W]) == idx) return 1;
+    if ((harness.dut.u_src.u_table.w1_q[SRC_WORD_W+RSF_EP_W] &&
+         int'(harness.dut.u_src.u_table.w1_q[SRC_WORD_W+:RSF_EP_W]) == idx) ||
+        (harness.dut.u_src.u_table.w2_q[SRC_WORD_W+RSF_EP_W] &&
+         int'(harness.dut.u_src.u_table.w2_q[SRC_WORD_W+:RSF_EP_W]) == idx)) return 2;
     return 0;
   endfunction
 
