@@ -1571,9 +1571,10 @@ synthesis.
 Credit unit
 -----------
 
-rsf_crd keeps the state of both roles in small tables, one word per flow on
-the source side and one per window on the destination side, and serves each
-side with its own pipeline that handles one entry per cycle. Only a few
+rsf_crd keeps the state of both roles in small tables, one word per peer on
+the source side (the flow words of its four classes) and one per window on
+the destination side, and serves each side with its own pipeline that handles
+one entry per cycle. Only a few
 bits per entry live in flops, where an arbiter or a hint output needs them for
 every entry at once: the eligible hint, the more-behind mark and the
 fresh-head bit of each VOQ, and for each window whether it sits in the
@@ -1585,9 +1586,13 @@ tables that the pipelines keep up to date.
 Tables
 ~~~~~~
 
-Every table is an ``rsf_ram_2p`` of 64 words with a Hsiao SECDED check byte
-per word. A pipeline reads on port A and writes on port B, and a lane table is
-written by its pipeline on port A and read by the message block on port B.
+Every table is built from ``rsf_ram_2p`` blocks with a Hsiao SECDED check
+byte per word. The destination tables have 64 words. The source table has 16
+words, one per peer, and each of its four flow words sits in its own RAM with
+its own check byte, so the 16 x 4 x 55 bits are the same as one word per
+flow. The source lane table is split the same way into four RAMs of 16 lanes.
+A pipeline reads on port A and writes on port B, and a lane table is written
+by its pipeline on port A and read by the message block on port B.
 We chose SECDED rather than parity because a word holds sequence numbers and
 credit that must not be lost to a single upset, and because a parity bit
 would miss the double-bit errors that have to raise ``fault``.
@@ -1599,10 +1604,11 @@ would miss the double-bit errors that have to raise ``fault``.
    * - Table
      - Data bits
      - Fields, low bits first
-   * - Flow (source)
-     - 48
-     - ``limit``, ``next_seq``, epoch, synced, backlog, head length, head
-       scheduled, packet in progress
+   * - Peer (source)
+     - 4 x 55
+     - Four flow words, class 0 lowest, each with ``limit``, ``next_seq``,
+       epoch, synced, backlog, head length, head scheduled, packet in
+       progress, length of the packet behind, charged ahead
    * - Window grant (destination)
      - 48
      - ``limit``, ``freed``, applied epoch, synced, deficit (signed, 10 bits),
@@ -1626,7 +1632,7 @@ carries and what a free must match, and it is not the protocol epoch that the
 source chooses.
 
 After reset, and again when the endpoint is disabled, a scan walks all 64
-entries of both pipelines. After reset it writes zero words and no word is
+flows and all 64 windows, one per cycle. After reset it writes zero words and no word is
 checked until it is done. After a disable it unsyncs every entry and keeps
 the VOQ fields. A flow whose packet was started or charged has its fresh bit
 clear until rsf_ing has flushed that packet and names the next head
@@ -1660,15 +1666,25 @@ Pipeline
      - The new word is encoded and written, its lane goes to the lane table,
        and the window update to rob leaves from these flops.
 
-Both pipelines take their scans, the four steps of a peer unsync and the
-lanes of the queued control cell from one shared block, ``rsf_crd_feed``.
-The request stages, the refresh counter and the table stage (read, SECDED
-check, word register, forwarding and write-back) are ``rsf_crd_table`` in
-both pipelines, with the window word split over two RAMs on the destination
-side, and each lane table is an ``rsf_crd_lanes``. Each pipeline has its own
-arbiter (``rsf_crd_src_arb``, ``rsf_crd_dst_arb``). On the source side the
-eligible hint, the more-behind mark, the stuck marks and the request lanes
-of the written word are in ``rsf_crd_src_out``. On the destination side the
+Both pipelines take their scans and the four steps of a peer unsync from one
+shared block, ``rsf_crd_feed``. The destination pipeline also takes the
+request lanes of the queued control cell from it, one per slot. The source
+arbiter takes all four grant lanes of the cell in one slot instead, because
+they all land in the same peer word. The request stages, the refresh counter
+and the table stage (read, SECDED check, word register, forwarding and
+write-back) are ``rsf_crd_table`` in both pipelines, with the window word
+split over two RAMs on the destination side and the peer word over four on
+the source side, and each lane table is built from ``rsf_crd_lanes``. Each
+pipeline has its own arbiter (``rsf_crd_src_arb``, ``rsf_crd_dst_arb``).
+
+On the source side the flow rules of s2 are ``rsf_crd_src_flow``, one copy
+per class working on its own quarter of the peer word. A control cell hits
+all four copies, each with its own grant lane. Any other request hits only
+the copy of its class, and the other three pass their quarters through
+unchanged. The go answer is taken from the copy of the go's class. Every
+write-back passes all four flows through ``rsf_crd_src_out``, which derives
+their eligible hints, more-behind marks, stuck marks and request lanes as a
+refresh would, and raises at most one trigger for the peer. On the destination side the
 window word's fields, the rules that change it and the window update and
 grant lane taken from the written word are in ``rsf_crd_dst_word``.
 
@@ -1700,25 +1716,26 @@ the checked comparators run their test vectors in the empty ones.
    :widths: 25 75
 
    * - Request
-     - Work on the flow word
+     - Work on the peer word
    * - Packet go
      - Start the head packet if the flow is synced, its head is fresh and
        ``limit - next_seq`` covers it, and advance ``next_seq`` by its length
    * - Scan after reset
-     - Write a zero word
+     - Write a zero word, once for each of the four flows of a peer
    * - VOQ update
      - Record backlog and head, set the fresh bit on ``head_new``. Takes turns
-       with grant lanes, and goes first once 8 updates wait.
+       with control cells, and goes first once 8 updates wait.
    * - Scan after disable
      - Unsync the flow
    * - Peer restart or loss
      - Unsync the flow and advance its epoch, four flows per peer
-   * - Grant lane
-     - Apply a grant or resync of the flow's epoch. A resync also moves an
-       unsynced flow to its next epoch.
+   * - Control cell
+     - Apply each valid grant lane to its flow, a grant or a resync of the
+       flow's epoch, all four in one slot. A resync also moves an unsynced
+       flow to its next epoch.
    * - Refresh
-     - Rewrite the word, its lane and its eligible hint, one flow in every
-       fourth idle cycle
+     - Rewrite the word with the lanes and eligible hints of its four flows,
+       one peer in every fourth idle cycle
 
 .. list-table:: Requests of the destination pipeline, in priority order
    :header-rows: 1
@@ -1751,36 +1768,63 @@ Accesses per cycle
 ~~~~~~~~~~~~~~~~~~
 
 The planes bring at most four cells per 18 cycles into the endpoint, control
-and data together. A control cell asks each pipeline for up to four lanes
-and a data cell causes at most one free later on, so the destination table is
-asked for at most 16 requests per 18 cycles, and scheduler visits, retries
+and data together. A control cell asks the destination pipeline for up to
+four request lanes, one slot each, and a data cell causes at most one free
+later on, so the destination table is asked for at most 16 requests per 18
+cycles, and scheduler visits, retries
 and scans use the cycles that are left.
 
-The source table serves the go first, at most one per 5 cycles. VOQ updates
-of pops (4 per 18 cycles) and appends (one per packet, at most one per 4
-cycles at the host rate) cannot wait, and they take turns with the grant
-lanes, so while both wait each gets every other slot that the go leaves.
-Flush steps can wait, and they would otherwise come every other cycle for
-hundreds of cells, so rsf_ing makes them only while ``crd_upd_ready`` is
-high. We register it from a cycle in which no grant lane waits and at most
-one update is queued. Steps are two cycles apart, so at most two more reach
-the queue after it falls, and the walk never fills more than three of its
-16 entries. Updates go ahead of the lanes only once 8 wait, and only pops
-and appends that outrun their turns get the queue that far. Below that
-level a waiting grant lane is taken within three cycles (one slot to a go,
-one to an update), unless a scan or a peer unsync comes first, so the four
-grant lanes of a control cell leave within 10 cycles. For example, a walk
-over 800 cells of a lost peer, while fifteen peers each send a control
-cell every 100 to 300 cycles and a packet is being sent, takes about twice
-as long as it would alone.
+The source table serves one request per cycle, and a control cell costs it
+one slot whatever the number of its grant lanes. In the worst case the
+requests that cannot wait are:
 
-The worst case is still above one request per cycle, about 1.3, when the
-planes carry nothing but control cells (16 lanes per 18 cycles) while the
-host sends one-cell packets. The queues ride out bursts of that, and the
-bound checker flags any overflow. If that load has to be met for long, the
-source table should be split into the credit fields (limit, ``next_seq``,
-epoch, synced) and the VOQ fields, which VOQ updates could then write
-without a read.
+.. list-table:: Source pipeline demand, worst case
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Request
+     - Rate
+     - Per cycle
+   * - Packet go
+     - one per 5 cycles
+     - 0.20
+   * - VOQ update of a pop
+     - 4 per 18 cycles
+     - 0.22
+   * - VOQ update of an append
+     - one per 4 cycles (one-cell packets at the host rate)
+     - 0.25
+   * - Control cell
+     - 4 per 18 cycles (the planes carry nothing else)
+     - 0.22
+   * - Total
+     -
+     - 0.89
+
+So the rule is that the go, pops, appends and control cells together ask for
+at most 0.89 requests per cycle, and the slots left over (about 2 in 18)
+go to flush steps, scans, peer unsyncs and the refresh. Scans and unsyncs
+are events, not a rate. A scan takes 64 slots and a peer unsync four, and
+the queues ride them out as they did before.
+
+The go is served first. VOQ updates wait in a 16-entry queue and take turns
+with control cells, so while both wait each gets every other slot that the
+go leaves. Updates go ahead of control cells only once 8 wait, and only pops
+and appends that outrun their turns get the queue that far. Below that level
+a waiting control cell is taken within three cycles (one slot to a go, one
+to an update), unless a scan or a peer unsync comes first. The control
+receive queue (4 entries) therefore never fills from the source side at the
+rate the links allow.
+
+Flush steps can wait, and they would otherwise come every other cycle for
+hundreds of cells, which the 0.11 left over cannot carry. We keep the hold
+for them: rsf_ing makes a step only while ``crd_upd_ready`` is high, and we
+register it from a cycle in which no control cell waits and at most one
+update is queued. Steps are two cycles apart, so at most two more reach the
+queue after it falls, and the walk never fills more than three of its 16
+entries. For example, a walk over 800 cells of a lost peer, while fifteen
+peers each send a control cell every 100 to 300 cycles and a packet is being
+sent, takes about twice as long as it would alone.
 
 Grant scheduler
 ~~~~~~~~~~~~~~~
