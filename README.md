@@ -299,15 +299,15 @@ there without failing it.
 - A source whose transmit link dies after it sent the close cell of a
   removed plane, while that plane stays up at the receiver, leaves the
   receiver waiting for the gap timeout.
-- The flush walk of rsf_ing now waits while a grant lane of rsf_crd's
-  source pipeline waits, so a lost peer's flush no longer fills the control
-  receive queue in its first round (`crd_flush_lanes`, and round 0 of
-  `top_flush_ctl_burst`). `top_flush_ctl_burst` still stops on the same
-  queue overflow in a later round. The destination pipeline is suspected,
-  where a burst of up to 32 frees after a reassembly drop goes ahead of the
-  request lanes, and this is not traced. Control cells at the full plane
-  rate together with one-cell packets still ask the source pipeline for
-  about 1.3 requests per cycle, which its queues only ride out in bursts.
+- The source pipeline of rsf_crd keeps the four flows of a peer in one
+  table word, so a control cell costs it one slot and the worst case is
+  about 0.89 requests per cycle (`crd_ctl_burst`). The control receive
+  queue no longer overflows in `top_flush_ctl_burst`, but at seed 180 the
+  test still fails: packets of ep0 toward ep1, ep2 and ep3 are lost with no
+  fault, counted as unsynced and resync drops at the receivers (89 and 61
+  unsynced drops at ep2 and ep3). The RTL before this change, run past its
+  overflows, loses packets the same way (89 and 66), so the cause lies
+  elsewhere and is not traced.
 - `top_changes` fails at seed 138 on this release's RTL with 5 grants that
   carry a resync after start-up. It passes at the same seed on a build with
   only the plane join and restart stamp mends and on one with only the flush
