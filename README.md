@@ -92,13 +92,13 @@ tests of rob, crd and spr and 27 top tests on its RTL, not the full
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.70 to 4.90 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.28 Gb/s and is below 4 Gb/s in 59 of 360 windows. The test itself fails on its stale control count (known issues) | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.79 to 4.91 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.20 Gb/s and is below 4 Gb/s in 45 of 360 windows | `make test` |
 | 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.67 Gb/s into the sink | `make test` |
 | Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.1% | `make test` |
 | Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
 | The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
 | Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 5,183 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,711 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 5,696 cycles (missed) | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,264 cycles | single run of the test |
 | The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 5,567 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
@@ -130,17 +130,17 @@ there without failing it.
   showed that unit slack moves by about 3 ns between runs from placement
   alone. `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. On this release's RTL `top_plane_kill` read 10,431 cycles
-  and `top_link_kill` 8,384 against 4,096 (`make test` seeds, single runs).
-  The same test read 5,183 with only the plane join and restart stamp mends
-  and 4,287 with only the flush walk hold. In the previous release's final
+  two attempts. On the current RTL `top_plane_kill` reads 10,303 cycles
+  against 4,096 and `top_link_kill` 3,264 (`make test` seeds, single runs).
+  Before the source table held one word per peer they read 10,431 and 8,384.
+  In the previous release's final
   `make test` run `top_plane_kill` read 5,183 cycles, `top_link_kill` 5,696
   and `top_sched_plane_loss` 5,567. A build of the same RTL with the testbench before its last plane
   model change, whose random stream differs, read 3,775, 3,712 and 3,839,
   so the figures move by about 2,000 cycles with the traffic alone. Three
   planes carry about 4.8 Gb/s per endpoint on average, but over 1,024-cycle
   windows the slowest endpoint still falls below 4 Gb/s without a kill
-  (`top_throughput`, 59 of 360 windows). Measurements of the plane queues on
+  (`top_throughput`, 45 of 360 windows). Measurements of the plane queues on
   an earlier release showed that only some of these dips come from the
   resequencer waiting on the slowest plane, and in about half of them fewer
   than 4.3 Gb/s of cells arrived while sources had unused slots and no VOQ
@@ -255,12 +255,12 @@ there without failing it.
   discards caused by corruption would not be predicted. A scheduled packet
   stuck in its VOQ for more than two superframes is not waited for, and a
   miscount is then reported only as an `ING_SCHED_CAP` mismatch at the end.
-- `top_throughput` fails on its stale control count. At seed 103 ep1 reads
-  14 `CTL_STALE` drops against 11 from the model with the testbench's limit
-  of 2 + 5%. The limit is tighter than the specification allows (see the
-  item on `CTL_STALE` above), and the difference has not been traced. Its
-  throughput figures are in the table. It is listed in
-  `dv/known_failures.list`.
+- `top_throughput` passes at seed 103 on the current RTL. Before the source
+  table held one word per peer, ep1 read 14 `CTL_STALE` drops there against
+  11 from the model, outside the testbench's limit of 2 + 5%, which is
+  tighter than the specification allows (see the item on `CTL_STALE`
+  above). The difference was not traced, and it may come back with other
+  traffic.
 - The source charges the packet behind a head while the head is sent, but
   only after the look-ahead walk in rsf_ing has reported that packet's
   length, which it finds only after the head's first pop. Until then a GC
@@ -308,10 +308,9 @@ there without failing it.
   unsynced drops at ep2 and ep3). The RTL before this change, run past its
   overflows, loses packets the same way (89 and 66), so the cause lies
   elsewhere and is not traced.
-- `top_changes` fails at seed 138 on this release's RTL with 5 grants that
-  carry a resync after start-up. It passes at the same seed on a build with
-  only the plane join and restart stamp mends and on one with only the flush
-  walk hold. The cause is not traced.
+- `top_changes` passes at seed 138 on the current RTL. Before the source
+  table held one word per peer it saw 5 grants that carry a resync after
+  start-up there, and the cause was not traced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases that are not
   mended and have no test yet. A stamp kept for a (source, plane) for more
