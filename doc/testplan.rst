@@ -260,6 +260,14 @@ window model.
        update queue stays below 8 entries, at least 40 control cells arrive
        during the walk and the walk finishes.
      - ``crd_flush_lanes``
+   * - Fifteen peers send a control cell every 62 to 78 cycles for 20,000
+       cycles, so the planes often carry four control cells in 18 cycles,
+       each with four grant lanes. The host appends a packet of 1 to 3
+       cells every 4 cycles and every pop gives an update. A flow that the
+       model has allowed to start for 256 cycles must be eligible, a go
+       the model allowed that long must be answered ok, and every control
+       cell delivered must give its peer update.
+     - ``crd_ctl_burst``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``
