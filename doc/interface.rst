@@ -590,6 +590,13 @@ source answers with a sync request, which is deferred until ``freed``
 reaches its ``next_seq``. The window then holds no reserved space, and the
 waiting packet is granted within about two refresh periods.
 
+Every control cell to the source carries the ``gnt_resync`` until the sync is
+applied. A destination whose host does not take ``m_axis`` never frees the
+cells it holds, so it repeats the resync in each control cell, about once per
+``REFRESH`` period. For example, when the host stops while a window holds
+17 cells of a finished flow, the destination sends that flow's source one
+grant with resync per refresh period for as long as the host stays stopped.
+
 Restart announcements
 ---------------------
 

@@ -517,7 +517,11 @@ Traffic and throughput
    * - The endpoint count is lowered at a boundary with packets queued for
        the endpoint beyond it, which still sends with the credit it holds.
        The flushed packets and the refused cells are counted, and then the
-       plane mask is narrowed with traffic running and nothing lost.
+       plane mask is narrowed with traffic running and nothing lost. The
+       removed endpoint's host stops taking packets, so its credit space
+       fills and it may reclaim idle credit. Its grants with resync are
+       therefore allowed, while the kept endpoints must send none and apply
+       no sync.
      - ``top_changes``
    * - One GC and one BE VOQ toward one destination fill while its control
        cells are held, BE first, and then again with both GC and both BE

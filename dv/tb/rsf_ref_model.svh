@@ -150,6 +150,8 @@ class rsf_ref_model;
   rsf_ctl_lane_t last_req[TB_NUM_FLOWS];
   bit req_seen[TB_NUM_FLOWS];
   int resync_grants;
+  // Grants with resync per sending endpoint
+  int resync_grants_from[RSF_NUM_EP];
 
   // Link statistics
   longint data_cells[TB_NUM_PLANES];
@@ -559,6 +561,7 @@ class rsf_ref_model;
         if (lane.gnt_resync) begin
           limit_valid[gnt_flow] = 0;
           resync_grants++;
+          resync_grants_from[peer]++;
         end else if (!limit_valid[gnt_flow]) begin
           limit[gnt_flow] = lane.limit;
           limit_valid[gnt_flow] = 1;

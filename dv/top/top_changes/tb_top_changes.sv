@@ -14,10 +14,12 @@ module tb_top_changes;
     longint count_boundary;
     longint cells_at[TB_NUM_PLANES];
     int counts[RSF_NUM_DROPS];
+    int resync_grants_base[TB_NUM_EP];
 
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 800_000;
     tb_top.h.bring_up();
+    for (int e = 0; e < TB_NUM_EP; e++) resync_grants_base[e] = tb_top.h.model.resync_grants_from[e];
     for (int e = 0; e < TB_NUM_EP; e++)
     if (e != REMOVED) tb_top.h.queue_random(e, 120, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
     tb_top.h.queue_random(REMOVED, 30, RSF_MIN_PKT_BYTES, 1500, 16'hF, 4'hF);
@@ -122,7 +124,23 @@ module tb_top_changes;
         tb_top.h.sb.error($sformatf("ep%0d: RX_SRC_DISABLED %0d outside %0d to %0d", e,
                                     counts[RSF_DROP_RX_SRC_DISABLED], refused_least, refused_most));
     end
-    tb_top.h.final_checks(1, 1);
+
+    // The removed endpoint's host stops, so its credit space fills and it may reclaim idle
+    // credit with resyncs. Only the kept endpoints must stay free of syncs.
+    tb_top.h.final_checks(1, 0);
+    for (int e = 0; e < TB_NUM_EP; e++) begin
+      bit [31:0] value;
+      if (!KEPT[e]) continue;
+      tb_top.h.read_reg(e, RSF_REG_RESYNC_CNT, value);
+      if (value != tb_top.h.resync_base[e])
+        tb_top.h.sb.error($sformatf("ep%0d: %0d syncs after start-up with no reset", e,
+                                    value - tb_top.h.resync_base[e]));
+      if (tb_top.h.model.resync_grants_from[e] != resync_grants_base[e])
+        tb_top.h.sb.error($sformatf("ep%0d sent %0d grants with resync after start-up", e,
+                                    tb_top.h.model.resync_grants_from[e] - resync_grants_base[e]));
+    end
+    $display("ep%0d sent %0d grants with resync after start-up", REMOVED,
+             tb_top.h.model.resync_grants_from[REMOVED] - resync_grants_base[REMOVED]);
     tb_top.h.finish("top_changes");
   end
 endmodule

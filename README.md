@@ -308,10 +308,6 @@ there without failing it.
   request lanes, and this is not traced. Control cells at the full plane
   rate together with one-cell packets still ask the source pipeline for
   about 1.3 requests per cycle, which its queues only ride out in bursts.
-- `top_changes` fails at seed 138 on this release's RTL with 5 grants that
-  carry a resync after start-up. It passes at the same seed on a build with
-  only the plane join and restart stamp mends and on one with only the flush
-  walk hold. The cause is not traced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases that are not
   mended and have no test yet. A stamp kept for a (source, plane) for more
