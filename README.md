@@ -301,9 +301,6 @@ there without failing it.
   unsynced drops at ep2 and ep3). The RTL before this change, run past its
   overflows, loses packets the same way (89 and 66), so the cause lies
   elsewhere and is not traced.
-- `top_changes` passes at seed 138 on the current RTL. Before the source
-  table held one word per peer it saw 5 grants that carry a resync after
-  start-up there, and the cause was not traced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3, C5 and C6) found three cases that are
   not mended and have no test yet. A stamp kept for a (source, plane) for
