@@ -592,6 +592,39 @@ Planes
        ``ROB_WINDOW``, ``RSM_GAP``, ``RSM_NO_SOP`` or ``RSM_LENGTH`` and
        deliver every packet.
      - ``top_plane_join_slow``
+   * - The same case with 30 returns, where on every return each control
+       cell of endpoint 1 whose ``tx_mask`` has plane 3 is dropped on all four
+       planes for 1,500 cycles from the first one, so endpoint 0 keeps the old
+       mask that long. No credit cell of endpoint 1 may enter plane 3 before
+       endpoint 0 has sent an echo of the new ``mask_epoch`` after taking in
+       a cell that carries it, and that echo has reached endpoint 1. Plane 3
+       must carry credit cells again within one refresh period, two slow
+       transits and 512 cycles of the release, and every packet is
+       delivered with no ``ROB_WINDOW`` or reassembly drop.
+     - ``top_plane_join_withheld``
+   * - The echo race of design review row C4, with the plane latencies above
+       and two endpoints. Endpoint 1 sends classes 0 to 2 to endpoint 0 at
+       full rate, and its link from plane 3 goes down and up until its
+       ``mask_epoch`` is 7. With the link down, endpoint 0 is reset. The
+       link comes back at once, but plane 3 returns nothing to endpoint 1
+       until a release timed from the first active plane of endpoint 0, so
+       the plane comes up at endpoint 1 (epoch 0) at a chosen cycle after the
+       quiet period of endpoint 0 ends. A 64-byte class 3 packet, whose
+       queue was empty, makes endpoint 1 send its sync request shortly
+       before that. Twelve rounds sweep the request from 0 to 30 cycles and
+       the gain from 20 to 70 cycles after the end of the quiet period, and
+       every second round drops the new ``tx_mask`` on planes 0 to 2 until
+       it has arrived on plane 3. A round hits the race when the first normal
+       control cell of endpoint 0 echoes 0 before endpoint 0 could have
+       accepted a cell of epoch 0 and reaches endpoint 1 after the plane came
+       up there. The test prints the hits, and how many of them had the
+       request without plane 3 accepted first, and fails when there are none.
+       Endpoint 1 must send no credit cell on plane 3 before an echo of its
+       epoch with ``echo_valid`` set, sent after endpoint 0 took in a cell
+       of that epoch, has reached it. This holds on every join, the
+       preparatory ones included, and every packet that endpoint 1 started
+       after the restart announcement reached it is delivered.
+     - ``top_echo_before_accept``
    * - Only the link from plane 0 to endpoint 2 fails. After the keepalive
        timeout plus one refresh period, no peer sends a cell toward it on
        plane 0.

@@ -107,6 +107,12 @@ class rsf_plane_model;
   bit held_down[TB_NUM_EP];
   longint unsure_cells;
 
+  // Nothing starts toward ep before out_hold_until[ep], so a test can time the cells queued there
+  longint out_hold_until[TB_NUM_EP];
+
+  // Sees every cell that enters the plane and every cell that starts toward an endpoint
+  rsf_join_watch watch;
+
   // Endpoint to plane
   int in_beat[TB_NUM_EP];
   bit [63:0] in_hdr[TB_NUM_EP];
@@ -337,7 +343,9 @@ class rsf_plane_model;
     item.hdr = in_hdr[ep];
     item.payload = in_payload[ep];
     item.in_plane = index;
+    item.start = in_start[ep];
     dst = item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO];
+    if (watch != null) watch.sent(index, ep, item);
     if (log_in[ep]) begin
       in_log[ep].push_back(item);
       in_log_start[ep].push_back(in_start[ep]);
@@ -411,13 +419,14 @@ class rsf_plane_model;
     end
     if (out_cell[ep] == null && out_queue[ep].size() > 0 && link_out_ok(
             ep
-        ) && out_credit[ep] > 0 && out_queue[ep][0].ready <= now) begin
+        ) && out_credit[ep] > 0 && out_queue[ep][0].ready <= now && now >= out_hold_until[ep]) begin
       out_cell[ep] = out_queue[ep].pop_front();
       out_beat[ep] = 0;
       out_credit[ep]--;
       cells_out[ep]++;
       sb.link_out(index, ep, out_cell[ep], now);
       note_out(ep, out_cell[ep], now);
+      if (watch != null) watch.arrived(index, ep, out_cell[ep], now + RSF_CELL_BEATS);
     end
     if (out_cell[ep] != null) begin
       pin_rx_valid[ep] = 1;

@@ -17,6 +17,7 @@ package rsf_tb_pkg;
   `include "rsf_packet.svh"
   `include "rsf_ref_model.svh"
   `include "rsf_scoreboard.svh"
+  `include "rsf_join_watch.svh"
   `include "rsf_plane_model.svh"
   `include "rsf_host_driver.svh"
   `include "rsf_host_monitor.svh"

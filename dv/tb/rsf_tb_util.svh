@@ -96,6 +96,8 @@ class rsf_cell;
   bit [63:0] hdr;
   bit [RSF_CELL_BITS-1:0] payload;
   longint ready;
+  // Cycle of beat 0 at the plane input
+  longint start = -1;
   bit corrupted;
   int in_plane;
   int pkt_no = -1;

@@ -70,6 +70,8 @@ module tb_top;
   tb_top_restart_old_stamps u_top_restart_old_stamps ();
   tb_top_flush_ctl_burst u_top_flush_ctl_burst ();
   tb_top_plane_join_slow u_top_plane_join_slow ();
+  tb_top_plane_join_withheld u_top_plane_join_withheld ();
+  tb_top_echo_before_accept u_top_echo_before_accept ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -139,6 +141,8 @@ module tb_top;
     known |= (chosen == "top_restart_old_stamps");
     known |= (chosen == "top_flush_ctl_burst");
     known |= (chosen == "top_plane_join_slow");
+    known |= (chosen == "top_plane_join_withheld");
+    known |= (chosen == "top_echo_before_accept");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

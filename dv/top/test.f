@@ -62,6 +62,8 @@ dv/top/top_restart_phase_cells/tb_top_restart_phase_cells.sv
 dv/top/top_restart_old_stamps/tb_top_restart_old_stamps.sv
 dv/top/top_flush_ctl_burst/tb_top_flush_ctl_burst.sv
 dv/top/top_plane_join_slow/tb_top_plane_join_slow.sv
+dv/top/top_plane_join_withheld/tb_top_plane_join_withheld.sv
+dv/top/top_echo_before_accept/tb_top_echo_before_accept.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
