@@ -84,14 +84,23 @@ module tb_top_echo_before_accept;
     wait_slow_up(0, 4 * tb_top.h.cfg.ka_timeout);
   endtask
 
-  // One down and up of the link, which steps the source's mask epoch
+  // One down and up of the link, which steps the source's mask epoch. A cell loaded in the cycle
+  // of the gain still shows the old epoch, so we wait for the second cell with the plane.
   task automatic toggle();
     longint start;
     take_down();
     tb_top.h.plane[SLOW].revive_link(SOURCE);
     wait_slow_up(1, 8 * tb_top.h.cfg.ka_timeout);
     start = tb_top.h.cycle;
-    while (!watch.in_mask && tb_top.h.cycle - start < tb_top.h.cfg.refresh) tb_top.h.wait_cycles(1);
+    while (!(watch.in_mask && watch.join_cells >= 2) && tb_top.h.cycle - start < tb_top.h.cfg.refresh)
+      tb_top.h.wait_cycles(1);
+  endtask
+
+  task automatic read_losses(output int window, output int group);
+    int counts[RSF_NUM_DROPS];
+    tb_top.h.read_drops(PEER, counts);
+    window = counts[RSF_DROP_ROB_WINDOW];
+    group = counts[RSF_DROP_RSM_GAP] + counts[RSF_DROP_RSM_NO_SOP] + counts[RSF_DROP_RSM_LENGTH];
   endtask
 
   function automatic void withhold_fast(bit on);
@@ -147,6 +156,8 @@ module tb_top_echo_before_accept;
     bit collision;
     bit full_race;
     int late_announces = 0;
+    int window;
+    int group;
 
     // Source at the last epoch before the reset echo, with its slow plane down
     while (watch.last_epoch != LAST_EPOCH && toggles < MAX_TOGGLES) begin
@@ -159,6 +170,11 @@ module tb_top_echo_before_accept;
     take_down();
     tb_top.h.wait_cycles(DOWN_SETTLE);
 
+    // The host goes idle first, so that the request packet enters the source at once
+    load_on = 0;
+    join_wait = tb_top.h.cycle;
+    while (!tb_top.h.drv[SOURCE].idle() && tb_top.h.cycle - join_wait < UP_LIMIT) tb_top.h.wait_cycles(1);
+
     // The link is back at once, but what the plane returns to the source waits for the release
     watch.peer_reset();
     watch.clear_logs();
@@ -169,7 +185,6 @@ module tb_top_echo_before_accept;
     tb_top.h.plane[SLOW].out_hold_until[SOURCE] = FOREVER;
     tb_top.h.plane[SLOW].revive_link(SOURCE);
     tb_top.h.plane[SLOW].log_in[SOURCE] = 1;
-    load_on = 0;
     reset_cycle = tb_top.h.cycle;
     tb_top.h.reset_endpoint(PEER, RESET_CYCLES, release_cycle);
 
@@ -256,6 +271,7 @@ module tb_top_echo_before_accept;
     end while (status[RSF_STATUS_PLANE_ACT_HI:RSF_STATUS_PLANE_ACT_LO] != ALL_PLANES &&
                tb_top.h.cycle - join_wait < UP_LIMIT);
     tb_top.h.wait_cycles(JOIN_RUN);
+    read_losses(window, group);
     watch.log_echoes = 0;
     watch.log_sends = 0;
     foreach (tb_top.h.plane[SLOW].in_log[SOURCE][i])
@@ -285,9 +301,9 @@ module tb_top_echo_before_accept;
     if (full_race) full_races++;
     if (late_announces != 0) announce_collisions++;
 
-    $display("round %0d%s: aims %0d and %0d, %0d returns to epoch %0d, quiet end of ep%0d in (%0d, %0d] (predicted %0d), request of ep%0d sent at %0d, plane %0d up at ep%0d in (%0d, %0d]; request and gain about %0d and %0d after the quiet end",
+    $display("round %0d%s: aims %0d and %0d, %0d returns to epoch %0d, quiet end of ep%0d in (%0d, %0d] (predicted %0d), request packet at %0d, request of ep%0d sent at %0d, plane %0d up at ep%0d in (%0d, %0d]; request and gain about %0d and %0d after the quiet end",
              round, forced ? " (forced)" : "", request_aim, gain_aim, toggles, LAST_EPOCH, PEER,
-             quiet_low, quiet_high, predicted, SOURCE, request_at, SLOW, SOURCE, gain_low,
+             quiet_low, quiet_high, predicted, inject_at, SOURCE, request_at, SLOW, SOURCE, gain_low,
              gain_high, request_at - (quiet_low + quiet_high) / 2,
              (gain_low + gain_high - quiet_low - quiet_high) / 2);
     if (first_normal >= 0)
@@ -301,9 +317,10 @@ module tb_top_echo_before_accept;
       $display("round %0d: first control cell of ep%0d at ep%0d after the quiet period at %0d, epoch %0d, plane %0d %s tx_mask",
                round, SOURCE, PEER, watch.reach_end[first_reach], watch.reach_epoch[first_reach], SLOW,
                watch.reach_joined[first_reach] ? "in" : "not in");
-    $display("round %0d: true echo at ep%0d at %0d, first credit cell on plane %0d at %0d%s, %0d late announcements matching, collision %0d, full race %0d",
+    $display("round %0d: true echo at ep%0d at %0d, first credit cell on plane %0d at %0d%s, %0d late announcements matching, collision %0d, full race %0d; ep%0d since its enable ROB_WINDOW %0d, RSM_GAP/NO_SOP/LENGTH %0d",
              round, SOURCE, watch.echo_at, SLOW, first_cell,
-             watch.early_joins != early_before ? " (early)" : "", late_announces, collision, full_race);
+             watch.early_joins != early_before ? " (early)" : "", late_announces, collision, full_race,
+             PEER, window, group);
 
     if (watch.joins != joins_before + 1)
       tb_top.h.sb.error($sformatf("round %0d: plane %0d joined the tx_mask of ep%0d %0d times",

@@ -189,9 +189,8 @@ module tb_top_plane_join_withheld;
     tb_top.h.wait_cycles(WARM_CYCLES);
 
     for (int round = 0; round < NUM_RETURNS; round++) one_return(round);
-    $display("%0d returns, %0d control cells withheld, %0d joins echoed, %0d credit cells sent early on %0d joins, %0d echoes ep%0d could not have had",
-             NUM_RETURNS, total_withheld, watch.echoed_joins, watch.early_cells, watch.early_joins,
-             watch.false_echoes, DEST);
+    $display("%0d returns, %0d control cells withheld, %0d joins echoed, %0d credit cells sent early on %0d joins",
+             NUM_RETURNS, total_withheld, watch.echoed_joins, watch.early_cells, watch.early_joins);
 
     load_on = 0;
     tb_top.h.wait_quiescent(200_000, 2 * tb_top.h.cfg.refresh + 512);
