@@ -211,32 +211,131 @@ bind rsf_rob_wpipe rsf_rob_wpipe_sva u_wpipe_sva (
     .s3_state_q(s3_state_q)
 );
 
-// Stamp tables of the loss check around a restart of a source
+// Stamp tables of the loss check: the restart gate per plane and stamp age
 module rsf_rob_loss_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       peer_upd_valid,
-    input logic [3:0] peer_upd_peer,
-    input logic       peer_upd_restart,
-    input logic [3:0] table_write,
-    input logic [3:0] write_src
+    input logic        clk,
+    input logic        rst_n,
+    input logic        peer_upd_valid,
+    input logic [ 3:0] peer_upd_peer,
+    input logic        peer_upd_restart,
+    input logic        stamp_valid,
+    input logic [ 3:0] stamp_src,
+    input logic [ 1:0] stamp_plane,
+    input logic        stamp_close,
+    input logic        take_valid,
+    input logic [ 3:0] take_src,
+    input logic [ 1:0] take_plane,
+    input logic        data_valid,
+    input logic        queue_pop,
+    input logic [ 3:0] table_write,
+    input logic [ 3:0] write_src,
+    input logic [ 1:0] write_plane,
+    input logic        query_valid,
+    input logic [ 3:0] query_src,
+    input logic        check_valid_q,
+    input logic [ 3:0] check_src_q,
+    input logic [ 3:0] past
 );
 
-  logic [15:0] restarting_q;
+  localparam longint MaxAge = 64'd1 << 22;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) restarting_q <= '0;
-    else if (peer_upd_valid) restarting_q[peer_upd_peer] <= peer_upd_restart;
+  typedef struct packed {
+    logic        open;
+    logic [31:0] lives;
+  } entry_t;
+
+  // our own view of the gate, from the announcements and the control cells
+  logic [3:0] shut_q[16];
+  logic [3:0] shut_next[16];
+  int unsigned lives_q[16];
+  int unsigned lives_next[16];
+  logic last_valid_q;
+  logic last_close_q;
+  logic [3:0] last_src_q;
+  logic [1:0] last_plane_q;
+  entry_t taken_q;
+  entry_t queue_m[$];
+  entry_t entry;
+  longint cycle;
+  longint written_at[16][4];
+  logic [3:0] written_m[16];
+  longint query_at[2][4];
+  logic [3:0] query_known[2];
+
+  always_comb begin
+    for (int s = 0; s < 16; s++) begin
+      shut_next[s]  = shut_q[s];
+      lives_next[s] = lives_q[s];
+    end
+    if (peer_upd_valid && peer_upd_restart) begin
+      shut_next[peer_upd_peer]  = 4'hF;
+      lives_next[peer_upd_peer] = lives_q[peer_upd_peer] + 1;
+    end
+    if (peer_upd_valid && !peer_upd_restart && last_valid_q && !last_close_q && last_src_q == peer_upd_peer)
+      shut_next[peer_upd_peer][last_plane_q] = 1'b0;
   end
 
-  // From an accepted announcement to the source's first normal control cell
-  // no stamp of that source is kept, and in the announcement's own update
-  // cycle the forget wins over any write
-  a_no_stamp_while_restarting :
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 16; s++) begin
+        shut_q[s] <= '0;
+        lives_q[s] <= 0;
+        written_m[s] <= '0;
+      end
+      last_valid_q <= 1'b0;
+      taken_q <= '0;
+      queue_m.delete();
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      shut_q <= shut_next;
+      lives_q <= lives_next;
+      last_valid_q <= stamp_valid;
+      last_close_q <= stamp_close;
+      last_src_q <= stamp_src;
+      last_plane_q <= stamp_plane;
+      if (take_valid) taken_q <= '{open: !shut_next[take_src][take_plane], lives: lives_next[take_src]};
+      if (queue_pop && queue_m.size() != 0) entry = queue_m.pop_front();
+      if (stamp_valid) queue_m.push_back('{open: !shut_next[stamp_src][stamp_plane], lives: lives_next[stamp_src]});
+      if (|table_write) begin
+        written_m[write_src][write_plane] <= 1'b1;
+        written_at[write_src][write_plane] <= cycle;
+      end
+      if (peer_upd_valid && peer_upd_restart) written_m[peer_upd_peer] <= '0;
+      query_known[0] <= written_m[query_src];
+      query_known[1] <= query_known[0];
+      for (int p = 0; p < 4; p++) begin
+        query_at[0][p] <= written_at[query_src][p];
+        query_at[1][p] <= query_at[0][p];
+      end
+    end
+  end
+
+  // The stamp entered while its plane was open for the source, and no
+  // announcement of the source has come since
+  logic write_life_ok;
+
+  always_comb begin
+    if (data_valid) write_life_ok = taken_q.open && taken_q.lives == lives_next[write_src];
+    else if (queue_m.size() != 0) write_life_ok = queue_m[0].open && queue_m[0].lives == lives_next[write_src];
+    else write_life_ok = 1'b0;
+  end
+
+  a_no_stamp_while_shut :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |table_write |-> !restarting_q[write_src] &&
-      !(peer_upd_valid && peer_upd_restart && peer_upd_peer == write_src))
-  else $error("rsf_rob_loss stamp of source %0d written while it restarts", write_src);
+      |table_write |-> !shut_next[write_src][write_plane] && write_life_ok)
+  else $error("rsf_rob_loss stamp of source %0d written on plane %0d shut by its restart", write_src, write_plane);
+
+  // A stamp that counts as after the question is known and at most 2^22
+  // cycles old when the question is asked
+  for (genvar p = 0; p < 4; p++) begin : g_age
+    a_compared_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid_q && past[p] |-> query_known[1][p] && cycle - query_at[1][p] <= MaxAge + 2)
+    else $error("rsf_rob_loss compared an unknown or aged stamp of source %0d on plane %0d", check_src_q, p);
+  end
+
+  wire unused_sva = ^{query_valid, entry};
 
 endmodule
 
@@ -246,6 +345,21 @@ bind rsf_rob_loss rsf_rob_loss_sva u_loss_sva (
     .peer_upd_valid  (peer_upd_valid),
     .peer_upd_peer   (peer_upd_peer),
     .peer_upd_restart(peer_upd_restart),
+    .stamp_valid     (stamp_valid),
+    .stamp_src       (stamp_src),
+    .stamp_plane     (stamp_plane),
+    .stamp_close     (stamp_close),
+    .take_valid      (take_valid),
+    .take_src        (take_src),
+    .take_plane      (take_plane),
+    .data_valid      (data_valid),
+    .queue_pop       (queue_pop),
     .table_write     (table_write),
-    .write_src       (write_src)
+    .write_src       (write_src),
+    .write_plane     (write_plane),
+    .query_valid     (query_valid),
+    .query_src       (query_src),
+    .check_valid_q   (check_valid_q),
+    .check_src_q     (check_src_q),
+    .past            (past)
 );

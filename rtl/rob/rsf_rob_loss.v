@@ -6,12 +6,16 @@
 // every plane that carries the source's traffic has delivered a stamp after
 // the given one, in which case a cell missing below that stamp is lost. The
 // stamps sit in one table per plane, so the answer comes two cycles after
-// the question. A restart announcement forgets the source's stamps, and no
-// stamp of that source is kept until its first normal control cell.
+// the question. A restart announcement forgets the source's stamps, and a
+// plane keeps none of that source until a normal control cell of the new
+// life has come through it. A stamp not renewed for two sweeps is forgotten.
 module rsf_rob_loss (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        lat,
+    input  wire        take_valid,
+    input  wire [ 3:0] take_src,
+    input  wire [ 1:0] take_plane,
     input  wire        data_valid,
     input  wire [ 3:0] data_src,
     input  wire [ 1:0] data_plane,
@@ -42,28 +46,47 @@ module rsf_rob_loss (
   localparam integer Sources = 16;
   localparam integer Planes = 4;
   localparam integer TsW = 24;
+  localparam integer Pairs = Sources * Planes;
   localparam integer StampW = 4 + 2 + TsW;
+  localparam integer EntryW = 1 + StampW;
   localparam integer TableDepth = 64;
   localparam [TsW-1:0] HalfLess = 24'h7F_FFFF;
+  localparam integer SweepW = 21;
 
-  wire    [        StampW-1:0] queued;
+  wire    [        EntryW-1:0] queued;
   wire                         queue_empty;
   wire                         queue_full;
   wire    [               2:0] queue_count;
   wire                         queue_pop;
   wire                         queue_err;
+  wire    [               2:0] stale_q;
+  wire    [               2:0] stale_d;
+  wire                         stale_err;
+  wire                         taken_shut_q;
+  wire                         taken_err;
   wire    [               3:0] write_src;
   wire    [               1:0] write_plane;
   wire    [           TsW-1:0] write_ts;
   wire                         write_valid;
   wire                         write_held;
   wire    [        Planes-1:0] table_write;
-  wire    [       Sources-1:0] restart_q;
-  reg     [       Sources-1:0] restart_d;
-  wire                         restart_err;
+  wire    [         Pairs-1:0] shut_q;
+  reg     [         Pairs-1:0] shut_d;
+  wire                         shut_err;
   wire                         forget;
+  wire                         reopen;
+  wire    [        SweepW-1:0] sweep_count_q;
+  wire                         sweep;
+  wire                         sweep_err;
+  wire    [         Pairs-1:0] known_q;
+  wire    [         Pairs-1:0] touched_q;
+  reg     [         Pairs-1:0] known_d;
+  reg     [         Pairs-1:0] touched_d;
+  wire                         age_err;
+  wire    [        Planes-1:0] wait_known_q;
+  wire    [        Planes-1:0] check_known_q;
   wire    [    Planes*TsW-1:0] newest;
-  wire    [        Planes-1:0] known;
+  wire    [        Planes-1:0] written;
   wire    [        Planes-1:0] table_single;
   wire    [        Planes-1:0] table_double_q;
   wire    [        Planes-1:0] table_err;
@@ -93,9 +116,57 @@ module rsf_rob_loss (
   wire    [        Planes-1:0] add_err;
   wire    [        Planes-1:0] add_done_unused;
 
+  // Restart gate per (source, plane)
+  // An accepted announcement forgets the source's stamps and shuts all four
+  // planes. A plane opens again with the source's first normal control cell
+  // taken in on it, because the plane delivers in order and so no cell of the
+  // old life can follow that cell there. Stamps of the old life can read as
+  // later than anything of the new life, which is why none may be written.
+  assign forget = peer_upd_valid & peer_upd_restart;
+  assign reopen = peer_upd_valid & ~peer_upd_restart & seen_valid_q & ~seen_close_q &
+                  (seen_src_q == peer_upd_peer);
+
+  always @* begin
+    shut_d = shut_q;
+    if (forget) begin
+      shut_d[peer_upd_peer*Planes+:Planes] = {Planes{1'b1}};
+    end
+    if (reopen) begin
+      shut_d[{peer_upd_peer, seen_plane_q}] = 1'b0;
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(Pairs)
+  ) u_shut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (shut_d),
+      .q    (shut_q),
+      .err  (shut_err)
+  );
+
+  // Stamps are judged by the gate when they come in and not when they are
+  // written. The credit cell ahead of the reopening control cell can still
+  // sit in the input stage of rob, and a control stamp can wait in the queue,
+  // until after the plane has opened. Any announcement in between drops them.
+  rsf_preg #(
+      .WIDTH(1)
+  ) u_taken (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (take_valid ? shut_d[{take_src, take_plane}] : (taken_shut_q | forget)),
+      .q    (taken_shut_q),
+      .err  (taken_err)
+  );
+
   // A control stamp waits here only when a data cell takes the write port
   rsf_fifo #(
-      .WIDTH(StampW),
+      .WIDTH(EntryW),
       .DEPTH(4),
       .CNT_W(3)
   ) u_queue (
@@ -103,7 +174,7 @@ module rsf_rob_loss (
       .rst_n(rst_n),
       .lat  (lat),
       .push (stamp_valid),
-      .wdata({stamp_src, stamp_plane, stamp_ts}),
+      .wdata({shut_d[{stamp_src, stamp_plane}], stamp_src, stamp_plane, stamp_ts}),
       .pop  (queue_pop),
       .rdata(queued),
       .full (queue_full),
@@ -112,49 +183,107 @@ module rsf_rob_loss (
       .err  (queue_err)
   );
 
+  // queued stamps left from before the last announcement
+  assign stale_d = forget ? (queue_count - {2'b00, queue_pop}) :
+                   (stale_q - {2'b00, queue_pop & (stale_q != 3'd0)});
+
+  rsf_preg #(
+      .WIDTH(3)
+  ) u_stale (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (stale_d),
+      .q    (stale_q),
+      .err  (stale_err)
+  );
+
   assign queue_pop = ~queue_empty & ~data_valid;
   assign write_valid = data_valid | queue_pop;
   assign write_src = data_valid ? data_src : queued[StampW-1-:4];
   assign write_plane = data_valid ? data_plane : queued[TsW+:2];
   assign write_ts = data_valid ? data_ts : queued[TsW-1:0];
+  assign write_held = forget | (data_valid ? taken_shut_q : (queued[StampW] | (stale_q != 3'd0)));
 
-  // Sources between a restart announcement and their first normal control
-  // cell. The announcement forgets the source's stamps, and we write none
-  // until that cell, because a cell of the old life can still arrive and its
-  // stamp can read as later than anything of the new life.
+  // Stamp age
+  // Every 2^21 cycles the stamps not written since the previous sweep are
+  // forgotten, so none older than 2^22 cycles is compared. An older one could
+  // read as later than a new cell modulo 2^24 after a long outage of the
+  // plane. A forgotten stamp is after no cell, as one never written.
+  rsf_preg #(
+      .WIDTH(SweepW)
+  ) u_sweep (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (sweep_count_q + 1'b1),
+      .q    (sweep_count_q),
+      .err  (sweep_err)
+  );
+
+  assign sweep = &sweep_count_q;
+
   always @* begin
-    restart_d = restart_q;
-    if (peer_upd_valid) begin
-      restart_d[peer_upd_peer] = peer_upd_restart;
+    known_d   = known_q;
+    touched_d = touched_q;
+    if (sweep) begin
+      known_d   = known_q & touched_q;
+      touched_d = {Pairs{1'b0}};
+    end
+    if (write_valid && !write_held) begin
+      known_d[{write_src, write_plane}]   = 1'b1;
+      touched_d[{write_src, write_plane}] = 1'b1;
+    end
+    if (forget) begin
+      known_d[peer_upd_peer*Planes+:Planes]   = {Planes{1'b0}};
+      touched_d[peer_upd_peer*Planes+:Planes] = {Planes{1'b0}};
     end
   end
 
   rsf_preg #(
-      .WIDTH(Sources)
-  ) u_restart (
+      .WIDTH(2 * Pairs)
+  ) u_age (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
       .en   (1'b1),
-      .d    (restart_d),
-      .q    (restart_q),
-      .err  (restart_err)
+      .d    ({touched_d, known_d}),
+      .q    ({touched_q, known_q}),
+      .err  (age_err)
   );
 
-  assign forget = peer_upd_valid & peer_upd_restart;
-  assign write_held = restart_q[write_src] | (forget & (peer_upd_peer == write_src));
-
-  // The question waits for its stamps
+  // The question waits for its stamps. The known bits are taken with the
+  // table read, so a write in between cannot lend an aged stamp a new bit.
   rsf_preg #(
-      .WIDTH(2 * (1 + 4 + TsW))
+      .WIDTH(2 * (1 + 4 + TsW + Planes))
   ) u_wait (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .lat  (lat),
-      .en   (1'b1),
-      .d    ({wait_valid_q, wait_src_q, wait_ts_q, query_valid, query_src, query_ts}),
-      .q    ({check_valid_q, check_src_q, check_ts_q, wait_valid_q, wait_src_q, wait_ts_q}),
-      .err  (wait_err)
+      .lat(lat),
+      .en(1'b1),
+      .d({
+        wait_valid_q,
+        wait_src_q,
+        wait_ts_q,
+        wait_known_q,
+        query_valid,
+        query_src,
+        query_ts,
+        known_q[query_src*Planes+:Planes]
+      }),
+      .q({
+        check_valid_q,
+        check_src_q,
+        check_ts_q,
+        check_known_q,
+        wait_valid_q,
+        wait_src_q,
+        wait_ts_q,
+        wait_known_q
+      }),
+      .err(wait_err)
   );
 
   // Each control cell is seen here one cycle before crd reports its masks,
@@ -222,7 +351,7 @@ module rsf_rob_loss (
           .clear_en     (forget),
           .clear_addr   ({2'b00, peer_upd_peer}),
           .read_data    (newest[p*TsW+:TsW]),
-          .read_known   (known[p]),
+          .read_known   (written[p]),
           .read_single  (table_single[p]),
           .read_double_q(table_double_q[p]),
           .err          (table_err[p])
@@ -264,7 +393,7 @@ module rsf_rob_loss (
           .tv_done  (add_done_unused[p])
       );
 
-      assign past[p] = known[p] & ~less_one[TsW-1] & (less_one != HalfLess);
+      assign past[p] = written[p] & check_known_q[p] & ~less_one[TsW-1] & (less_one != HalfLess);
       assign carry[p] = plane_up[p] & (mask_q[{check_src_q, PlaneIdx}] | drain_q[{check_src_q, PlaneIdx}]);
     end
   endgenerate
@@ -275,8 +404,8 @@ module rsf_rob_loss (
   assign ecc_single = check_valid_q & (|table_single);
   assign ecc_double_q = |table_double_q;
   assign tv_err = |add_err;
-  assign err = queue_err | wait_err | seen_err | (|table_err) | (|mask_err) | restart_err |
-               (queue_full & stamp_valid);
+  assign err = queue_err | wait_err | seen_err | (|table_err) | (|mask_err) | shut_err | taken_err |
+               stale_err | sweep_err | age_err | (queue_full & stamp_valid);
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_loss = ^{queue_count, add_done_unused};

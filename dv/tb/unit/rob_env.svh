@@ -27,6 +27,7 @@ class rob_env;
   logic [3:0] tx_mask[RSF_NUM_EP];
   int peer_q[$];
   bit peer_restart_q[$];
+  bit ctl_accepted;
   bit check_chk;
   int now;
   bit muted;
@@ -73,6 +74,15 @@ class rob_env;
   int plane_q[RSF_NUM_PLANES][$];
   int stamp_src[$];
   int stamp_ts[$];
+  int stamp_upd[$];
+  logic [3:0] stamp_mask[$];
+  logic [3:0] stamp_up[$];
+
+  // update of the credit unit due a cycle after its control cell's stamp
+  bit upd_due;
+  int upd_src;
+  bit upd_restart;
+  logic [3:0] upd_mask;
 
   // credit unit: pending window updates and syncs
   int upd_q[$];
@@ -124,6 +134,8 @@ class rob_env;
     plane_gap = 8;
     delay = 400;
     send_new = 1;
+    ctl_accepted = 0;
+    upd_due = 0;
     check_chk = 1;
     cur = -1;
     wait_cycles = 0;
@@ -233,9 +245,23 @@ class rob_env;
 
   // A control stamp of the source queued on one plane, with a stamp of its own
   function void queue_stamp(int src, int plane, int ts);
+    push_stamp(plane, src, ts, -1, 4'hF, 4'hF);
+  endfunction
+
+  // A control cell of the source that the credit unit accepts, queued on one
+  // plane. Its update follows its stamp by a cycle, as at the top.
+  function void queue_control(int src, int plane, bit restart, logic [3:0] mask = 4'hF, logic [3:0] up = 4'hF);
+    tx_mask[src] = restart ? 4'hF : mask;
+    push_stamp(plane, src, int'(vif.cal_time[23:0]), int'(restart), tx_mask[src], up);
+  endfunction
+
+  function void push_stamp(int plane, int src, int ts, int upd, logic [3:0] mask, logic [3:0] up);
     plane_q[plane].push_back(-1 - stamp_src.size());
     stamp_src.push_back(src);
     stamp_ts.push_back(ts & 24'hFF_FFFF);
+    stamp_upd.push_back(upd);
+    stamp_mask.push_back(mask);
+    stamp_up.push_back(up);
   endfunction
 
   // Sync of window w by the credit unit, sent when no other is outstanding
@@ -551,7 +577,14 @@ class rob_env;
 
     // peer updates from accepted control cells
     vif.crd_peer_upd_valid = 0;
-    if (peer_q.size() != 0) begin
+    if (upd_due) begin
+      vif.crd_peer_upd_valid = 1;
+      vif.crd_peer_upd_peer = RSF_EP_W'(upd_src);
+      vif.crd_peer_upd_tx_mask = upd_mask;
+      vif.crd_peer_upd_rx_mask = 4'hF;
+      vif.crd_peer_upd_restart = upd_restart;
+      upd_due = 0;
+    end else if (peer_q.size() != 0) begin
       int src = peer_q.pop_front();
       vif.crd_peer_upd_valid = 1;
       vif.crd_peer_upd_peer = RSF_EP_W'(src);
@@ -567,9 +600,7 @@ class rob_env;
         for (int p = 0; p < RSF_NUM_PLANES; p++)
           if (plane_up[p] && !plane_drop[p] && tx_mask[src][p]
               && (active[4*src] || active[4*src+1] || active[4*src+2] || active[4*src+3])) begin
-            plane_q[p].push_back(-1 - stamp_src.size());
-            stamp_src.push_back(src);
-            stamp_ts.push_back(int'(vif.cal_time[23:0]));
+            push_stamp(p, src, int'(vif.cal_time[23:0]), ctl_accepted ? 0 : -1, tx_mask[src], 4'hF);
           end
 
     // plane delivery: at most one stamp and one cell handshake per cycle
@@ -583,6 +614,13 @@ class rob_env;
         vif.spr_stamp_src = RSF_EP_W'(stamp_src[k]);
         vif.spr_stamp_plane = RSF_PLANE_W'(p);
         vif.spr_stamp_ts = RSF_TS_W'(stamp_ts[k]);
+        vif.spr_stamp_up_mask = stamp_up[k];
+        if (stamp_upd[k] >= 0) begin
+          upd_due = 1;
+          upd_src = stamp_src[k];
+          upd_restart = stamp_upd[k] == 1;
+          upd_mask = stamp_mask[k];
+        end
       end
     if (cur >= 0) begin
       wait_cycles++;

@@ -48,11 +48,12 @@ module tb_rob_restart_stamp;
 
     // restart announced, the window synced again, then the first normal control cell
     env.ctl_period = 100;
-    env.announce_restart(Src);
+    env.queue_control(Src, 0, 1);
     env.run(200);
     env.open_window(Win, 40);
     env.run(200);
-    env.announce(Src, 4'hF);
+    env.ctl_accepted = 1;
+    env.queue_control(Src, 0, 0);
     env.run(100);
 
     // new life: the cells queued on the slow plane wait for it
