@@ -714,6 +714,41 @@ of its plane has passed S3, but that cell then sits in the input stage, and
 no window skips while a cell of its own sits there, so the early stamp never
 decides a gap the cell would fill.
 
+A restart of a source is handled per plane. A shut bit per (source, plane)
+sits in one 64-bit parity register. An accepted restart announcement
+(``crd_peer_upd_restart``) clears the source's words in the four tables and
+sets its four shut bits. A normal control cell of the source clears the shut
+bit of the plane it came in on. We know that plane from the stamp path held
+for one cycle, the same pairing the up mask uses below, and when the two do
+not pair nothing opens, which only keeps the plane shut until the next
+control cell.
+
+A stamp is judged by the shut bit when it enters rsf_rob, not when it reaches
+the table. A credit cell takes the bit of its (source, plane) in the cycle it
+is taken into the input stage, and each entry of the control stamp queue
+carries the bit of its own cycle. This matters because the old-life credit
+cell just ahead of the reopening control cell can still sit in the input
+stage after the plane has opened, and an old control stamp can still wait in
+the queue. A restart announcement of any source also drops every stamp that
+is waiting in the input stage or the queue at that moment, since we do not
+keep their sources apart. The reopening control cell loses its own stamp,
+because it enters one cycle before rsf_crd accepts it. For example, when B
+restarts while planes 1 and 2 toward us are loaded, B's first normal control
+cell on plane 0 opens plane 0 alone, B's old cells still queued on plane 1
+write nothing, and plane 1 opens when B's next control cell arrives on it
+behind them.
+
+Stamps also age out. A known bit and a touched bit per (source, plane) sit in
+one 128-bit parity register, and a free-running 21-bit counter sweeps when
+it wraps. A write sets both bits. A sweep clears the known bits that were not
+touched since the previous sweep and then clears every touched bit, and a
+restart clears both bits of the source. A stamp written just after a sweep
+is therefore forgotten 2^22 cycles later at most. The known bits of the
+queried source are taken in the cycle of the table read and travel with the
+question, and a plane counts only when both its table word and this bit are
+known. Taking them later would let a write between the read and the answer
+lend a fresh bit to an aged word.
+
 Each source also has the transmit mask it last announced
 (``crd_peer_upd_*``, all ones after reset) and a drain mask, both in one
 parity register per source. A plane that leaves the transmit mask while the

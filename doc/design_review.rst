@@ -214,9 +214,9 @@ Plane join and restart stamps
 
 Two changes got the same review: a source's restart now forgets the stamps
 of its earlier life, and credit cells use a plane that has joined a source's
-active set only after a handshake. Their rows are numbered C1 to C6. Rows C3
-to C6 are open. Their fix column gives the proposed fix, and no test covers
-them yet.
+active set only after a handshake. Their rows are numbered C1 to C6. Rows C4
+and C6 are open, and so is the second restart described in row C5. Their fix
+column gives the proposed fix, and no test covers them yet.
 
 .. list-table::
    :header-rows: 1
@@ -260,12 +260,12 @@ them yet.
        so does a peer that is lost for that long and returns without a
        restart.
      - loss on a lossless class
-     - Proposed: forget a stamp once it is old. A known bit and a touched bit
-       per (source, plane) are kept in flops. Every 2^21 cycles the known
-       bits that were not touched since the last sweep clear, so no stamp
+     - A stamp is forgotten once it is old. A known bit and a touched bit
+       per (source, plane) are kept in a parity register. Every 2^21 cycles
+       the known bits not touched since the previous sweep clear, so no stamp
        older than 2^22 cycles is compared. A forgotten stamp is after no
        cell, like one never written.
-     - none yet
+     - ``rob_stamp_age``, ``a_compared_known`` in the resequencer checker
    * - C4
      - A resets while B's mask epoch is 7 and B's link to plane 3 is down.
        B's sync request (epoch 7, transmit mask 0111) leaves on plane 2 at
@@ -297,13 +297,16 @@ them yet.
        announcements on those planes also arrive after the hold-off and are
        taken as a second restart.
      - loss on a lossless class
-     - Proposed: state the quiet bound against the worst time in flight,
-       output queue included (9,398 cycles with 200-cycle planes, so
-       ``QUIET`` of at least about 19,400 cycles), or bound the queue. The
-       stamp gate can also be kept per plane and released by an accepted
-       control cell of the new life on that plane, so that the stamps no
-       longer depend on the bound.
-     - none yet
+     - The stamp gate is kept per (source, plane). A plane opens with an
+       accepted normal control cell of the source that came in on it, and a
+       stamp is judged by its plane's gate when it enters rsf_rob, so the
+       stamps no longer depend on ``QUIET``. The late announcements taken as
+       a second restart are still open. The proposal there is to state the
+       quiet bound against the worst time in flight, output queue included
+       (9,398 cycles with 200-cycle planes, so ``QUIET`` of at least about
+       19,400 cycles), or to bound the queue.
+     - ``rob_restart_plane_gate``, ``a_no_stamp_while_shut`` in the
+       resequencer checker
    * - C6
      - A runs on planes 0 to 2 (``PLANE_MASK`` 0x7) while B uses all four,
        and plane 3 stays up at A through its keepalives. B sends nothing to A

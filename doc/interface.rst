@@ -1004,12 +1004,23 @@ by a pulse or a load, at either end, never changes a decision. The window
 then skips to the next present cell and marks a gap.
 
 Only stamps of the source's current life count. When we accept a restart
-announcement from a source, its stamps are forgotten on every plane, and none
-is taken in from it until we accept its first normal control cell. A plane
-with no stamp from the source has delivered nothing after ``x``. No cell of
-the old life arrives after that normal control cell, because the source sends
-nothing but announcements in its quiet period, which is at least twice the
-worst plane latency.
+announcement from a source, its stamps are forgotten on every plane. After
+that a plane takes in no stamp from the source until we accept a normal
+control cell of the source that arrived on that plane, and a cell is judged
+by the state of its plane when it arrives. A plane delivers in order, so no
+cell of the old life follows that control cell on it, however long the old
+cells waited in the plane's output queue. A plane with no stamp from the
+source has delivered nothing after ``x``.
+
+Stamps are also forgotten when they get old. Every 2^21 cycles each stamp
+that has not been renewed since the previous sweep is forgotten, so no stamp
+older than 2^22 cycles is compared, which keeps every compare well inside the
+half range. For example, when a source's link to plane 3 is down at the
+source for 200 ms while plane 3 stays up here, our last stamp from it on
+plane 3 is forgotten after at most 66 ms, and the first cell it sends on
+plane 3 after the link returns waits for a new stamp there. The same holds
+for a plane that is down here alone and for a source that is lost and
+returns without a restart.
 
 A plane carries the source's traffic while it is up at this receiver and
 either set in the transmit mask the source last announced or draining. A

@@ -69,13 +69,13 @@ module tb_rob_stamp_age;
     settle();
     outage(OutageCycles);
 
-    // The link returns and the source's first cell on the plane waits there
-    // while later cells and control cells pass it on the other planes
+    // The link returns and the source's first cells on the plane wait there
+    // while later cells and control cells pass them on the other planes
     env.run(1);
-    env.queue_control(Src, 0, 0, 4'hF, 4'hF);
-    env.run(100);
     skips_before = env.skips;
     env.plane_stall[DownPlane] = 1;
+    env.queue_control(Src, 0, 0, 4'hF, 4'hF);
+    env.run(100);
     env.send_new = 1;
     env.run(3000);
     waiting = 0;
