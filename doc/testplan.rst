@@ -378,6 +378,20 @@ timeout, each read returns its own cell, and the drop counts match.
        3,000 cycles and none is skipped. Losses on plane 1 afterwards are
        still skipped by plane order.
      - ``rob_restart_stamp``
+   * - Two old-life control stamps of a source that read as later than its
+       new life wait on planes 1 and 2 and arrive only after the source's
+       first normal control cells of the new life on planes 0 and 3. The new
+       life's cells then wait on plane 2 for 3,000 cycles and none is
+       skipped. Losses on plane 2 afterwards are skipped by plane order once
+       a new-life control cell has come through it (design review row C5).
+     - ``rob_restart_plane_gate``
+   * - A source takes plane 3 out of its transmit mask with plane 3 down at
+       its end, and 2^23 + 2^20 cycles pass with plane 3 up here. Its first
+       cells on plane 3 after it returns wait there for 3,000 cycles while
+       later cells pass on planes 0 to 2, and none is skipped. Losses on
+       plane 3 afterwards are skipped by plane order (design review row C3).
+       The run takes about 90 s.
+     - ``rob_stamp_age``
    * - A cell that turns up after its window skipped it is dropped as behind
        the window, and its packet with it.
      - ``rob_behind``

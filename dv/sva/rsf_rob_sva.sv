@@ -213,28 +213,28 @@ bind rsf_rob_wpipe rsf_rob_wpipe_sva u_wpipe_sva (
 
 // Stamp tables of the loss check: the restart gate per plane and stamp age
 module rsf_rob_loss_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        peer_upd_valid,
-    input logic [ 3:0] peer_upd_peer,
-    input logic        peer_upd_restart,
-    input logic        stamp_valid,
-    input logic [ 3:0] stamp_src,
-    input logic [ 1:0] stamp_plane,
-    input logic        stamp_close,
-    input logic        take_valid,
-    input logic [ 3:0] take_src,
-    input logic [ 1:0] take_plane,
-    input logic        data_valid,
-    input logic        queue_pop,
-    input logic [ 3:0] table_write,
-    input logic [ 3:0] write_src,
-    input logic [ 1:0] write_plane,
-    input logic        query_valid,
-    input logic [ 3:0] query_src,
-    input logic        check_valid_q,
-    input logic [ 3:0] check_src_q,
-    input logic [ 3:0] past
+    input logic       clk,
+    input logic       rst_n,
+    input logic       peer_upd_valid,
+    input logic [3:0] peer_upd_peer,
+    input logic       peer_upd_restart,
+    input logic       stamp_valid,
+    input logic [3:0] stamp_src,
+    input logic [1:0] stamp_plane,
+    input logic       stamp_close,
+    input logic       take_valid,
+    input logic [3:0] take_src,
+    input logic [1:0] take_plane,
+    input logic       data_valid,
+    input logic       queue_pop,
+    input logic [3:0] table_write,
+    input logic [3:0] write_src,
+    input logic [1:0] write_plane,
+    input logic       query_valid,
+    input logic [3:0] query_src,
+    input logic       check_valid_q,
+    input logic [3:0] check_src_q,
+    input logic [3:0] past
 );
 
   localparam longint MaxAge = 64'd1 << 22;
@@ -275,6 +275,12 @@ module rsf_rob_loss_sva (
       shut_next[peer_upd_peer][last_plane_q] = 1'b0;
   end
 
+  // gate and life of a stamp as it enters, after this cycle's updates
+  function automatic entry_t arrival(logic [3:0] src, logic [1:0] plane);
+    arrival.open  = !shut_next[src][plane];
+    arrival.lives = lives_next[src];
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < 16; s++) begin
@@ -294,11 +300,11 @@ module rsf_rob_loss_sva (
       last_close_q <= stamp_close;
       last_src_q <= stamp_src;
       last_plane_q <= stamp_plane;
-      if (take_valid) taken_q <= '{open: !shut_next[take_src][take_plane], lives: lives_next[take_src]};
+      if (take_valid) taken_q <= arrival(take_src, take_plane);
       if (queue_pop && queue_m.size() != 0) entry = queue_m.pop_front();
-      if (stamp_valid) queue_m.push_back('{open: !shut_next[stamp_src][stamp_plane], lives: lives_next[stamp_src]});
+      if (stamp_valid) queue_m.push_back(arrival(stamp_src, stamp_plane));
       if (|table_write) begin
-        written_m[write_src][write_plane] <= 1'b1;
+        written_m[write_src][write_plane]  <= 1'b1;
         written_at[write_src][write_plane] <= cycle;
       end
       if (peer_upd_valid && peer_upd_restart) written_m[peer_upd_peer] <= '0;
@@ -317,14 +323,20 @@ module rsf_rob_loss_sva (
 
   always_comb begin
     if (data_valid) write_life_ok = taken_q.open && taken_q.lives == lives_next[write_src];
-    else if (queue_m.size() != 0) write_life_ok = queue_m[0].open && queue_m[0].lives == lives_next[write_src];
+    else if (queue_m.size() != 0)
+      write_life_ok = queue_m[0].open && queue_m[0].lives == lives_next[write_src];
     else write_life_ok = 1'b0;
   end
 
   a_no_stamp_while_shut :
   assert property (@(posedge clk) disable iff (!rst_n)
       |table_write |-> !shut_next[write_src][write_plane] && write_life_ok)
-  else $error("rsf_rob_loss stamp of source %0d written on plane %0d shut by its restart", write_src, write_plane);
+  else
+    $error(
+        "rsf_rob_loss stamp of source %0d written on plane %0d shut by its restart",
+        write_src,
+        write_plane
+    );
 
   // A stamp that counts as after the question is known and at most 2^22
   // cycles old when the question is asked
@@ -332,7 +344,12 @@ module rsf_rob_loss_sva (
     a_compared_known :
     assert property (@(posedge clk) disable iff (!rst_n)
         check_valid_q && past[p] |-> query_known[1][p] && cycle - query_at[1][p] <= MaxAge + 2)
-    else $error("rsf_rob_loss compared an unknown or aged stamp of source %0d on plane %0d", check_src_q, p);
+    else
+      $error(
+          "rsf_rob_loss compared an unknown or aged stamp of source %0d on plane %0d",
+          check_src_q,
+          p
+      );
   end
 
   wire unused_sva = ^{query_valid, entry};

@@ -1,14 +1,11 @@
 // Plane-order loss check of the resequencer.
-// We keep the newest stamp taken in from every (source, plane), from credit
-// cells as they become present and from the stamps of control cells, the
-// transmit mask each source last announced, and the planes it took out of
-// that mask while they were up and has not closed yet. A query asks whether
-// every plane that carries the source's traffic has delivered a stamp after
-// the given one, in which case a cell missing below that stamp is lost. The
-// stamps sit in one table per plane, so the answer comes two cycles after
-// the question. A restart announcement forgets the source's stamps, and a
-// plane keeps none of that source until a normal control cell of the new
-// life has come through it. A stamp not renewed for two sweeps is forgotten.
+// We keep the newest stamp of every (source, plane) in one table per plane,
+// with the transmit mask each source announced and the planes it is still
+// draining, and answer two cycles after a query whether every plane that
+// carries the source's traffic has delivered a stamp after the given one. A
+// restart shuts the source's planes until a normal control cell of the new
+// life comes through each, and a stamp not renewed for two sweeps is
+// forgotten.
 module rsf_rob_loss (
     input  wire        clk,
     input  wire        rst_n,

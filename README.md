@@ -313,18 +313,19 @@ there without failing it.
   only the plane join and restart stamp mends and on one with only the flush
   walk hold. The cause is not traced.
 - The design review of the plane join handshake and the restart stamp rule
-  (`doc/design_review.rst`, rows C3 to C6) found four cases that are not
-  mended and have no test yet. A stamp kept for a (source, plane) for more
-  than 2^23 cycles, for example from a link that was down at one end for
-  200 ms, reads as newer than every new cell and lets a window skip a cell
-  still in flight. The echo of the mask epoch has no valid bit, so the echo
-  0 that an endpoint sends before it has accepted any control cell from a
-  peer can match that peer's epoch after a wrap and open a plane early. The
-  rule that no cell of a source's previous life arrives after its first
-  normal control cell rests on a quiet period of twice the worst plane
-  latency, which a plane queue of hundreds of cells toward one destination
-  can exceed. A plane that is up at the receiver but outside its own active
-  mask holds every gap of a source until the gap timeout.
+  (`doc/design_review.rst`, rows C3 to C6) found four cases. Stamps older
+  than 2^22 cycles are now forgotten (row C3, `rob_stamp_age`), and the
+  stamp gate of a restarted source now opens per plane (row C5,
+  `rob_restart_plane_gate`). Three cases are not mended and have no test
+  yet. The echo of the mask epoch has no valid bit, so the echo 0 that an
+  endpoint sends before it has accepted any control cell from a peer can
+  match that peer's epoch after a wrap and open a plane early. Late
+  restart announcements of a source's previous life that arrive after the
+  hold-off are still taken as a second restart, because the quiet period of
+  twice the worst plane latency does not cover a plane queue of hundreds of
+  cells toward one destination. A plane that is up at the receiver but
+  outside its own active mask holds every gap of a source until the gap
+  timeout.
 - A credit flow of single-cell packets gets one packet start from its source
   every 18 cycles, which holds it to about 330 cells in 6,000 cycles
   (`top_big_backlog` at seed 155, with a backlog below 2,048 and with 3,000).
