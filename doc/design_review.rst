@@ -301,10 +301,12 @@ column gives the proposed fix, and no test covers them yet.
        accepted normal control cell of the source that came in on it, and a
        stamp is judged by its plane's gate when it enters rsf_rob, so the
        stamps no longer depend on ``QUIET``. The late announcements taken as
-       a second restart are still open. The proposal there is to state the
-       quiet bound against the worst time in flight, output queue included
-       (9,398 cycles with 200-cycle planes, so ``QUIET`` of at least about
-       19,400 cycles), or to bound the queue.
+       a second restart are still open, and so is a late normal control cell
+       of the old life that rsf_crd accepts after the hold-off, which would
+       open its plane early. The proposal there is to state the quiet bound
+       against the worst time in flight, output queue included (9,398 cycles
+       with 200-cycle planes, so ``QUIET`` of at least about 19,400 cycles),
+       or to bound the queue.
      - ``rob_restart_plane_gate``, ``a_no_stamp_while_shut`` in the
        resequencer checker
    * - C6
