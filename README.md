@@ -302,14 +302,16 @@ there without failing it.
   overflows, loses packets the same way (89 and 66), so the cause lies
   elsewhere and is not traced.
 - The design review of the plane join handshake and the restart stamp rule
-  (`doc/design_review.rst`, rows C3, C5 and C6) found three cases that are
-  not mended and have no test yet. A stamp kept for a (source, plane) for
-  more than 2^23 cycles, for example from a link that was down at one end
-  for 200 ms, reads as newer than every new cell and lets a window skip a
-  cell still in flight. The rule that no cell of a source's previous life
-  arrives after its first normal control cell rests on a quiet period of
-  twice the worst plane latency, which a plane queue of hundreds of cells
-  toward one destination can exceed. A plane that is up at the receiver but
+  (`doc/design_review.rst`, rows C3 to C6) found four cases. Stamps older
+  than 2^22 cycles are now forgotten (row C3, `rob_stamp_age`), the stamp
+  gate of a restarted source opens per plane (row C5,
+  `rob_restart_plane_gate`), and the echo of the mask epoch has a valid bit
+  (row C4, `crd_echo_valid`, `top_echo_before_accept`). Two cases are not
+  mended and have no test yet. Late restart announcements of a source's
+  previous life that arrive after the hold-off are still taken as a second
+  restart, because the quiet period of twice the worst plane latency does
+  not cover a plane queue of hundreds of cells toward one destination. A
+  plane that is up at the receiver but
   outside its own active mask holds every gap of a source until the gap
   timeout.
 - A credit flow of single-cell packets gets one packet start from its source
