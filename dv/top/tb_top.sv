@@ -70,6 +70,7 @@ module tb_top;
   tb_top_restart_old_stamps u_top_restart_old_stamps ();
   tb_top_flush_ctl_burst u_top_flush_ctl_burst ();
   tb_top_plane_join_slow u_top_plane_join_slow ();
+  tb_top_ctl_flood u_top_ctl_flood ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -139,6 +140,7 @@ module tb_top;
     known |= (chosen == "top_restart_old_stamps");
     known |= (chosen == "top_flush_ctl_burst");
     known |= (chosen == "top_plane_join_slow");
+    known |= (chosen == "top_ctl_flood");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

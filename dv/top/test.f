@@ -62,6 +62,7 @@ dv/top/top_restart_phase_cells/tb_top_restart_phase_cells.sv
 dv/top/top_restart_old_stamps/tb_top_restart_old_stamps.sv
 dv/top/top_flush_ctl_burst/tb_top_flush_ctl_burst.sv
 dv/top/top_plane_join_slow/tb_top_plane_join_slow.sv
+dv/top/top_ctl_flood/tb_top_ctl_flood.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
