@@ -395,6 +395,17 @@ module tb_top_ctl_flood;
     end
   endtask
 
+  // The traffic runs in a process of its own, because commit_all waits for the children of the
+  // process that calls it
+  initial begin
+    wait (stand_ins_on);
+    fork
+      watch_sent();
+      run_stand_ins();
+      feed();
+    join_none
+  end
+
   initial if (tb_top.h.selected("top_ctl_flood")) begin
     longint boundary;
     int rx_ctrl_offset;
@@ -416,9 +427,6 @@ module tb_top_ctl_flood;
 
     // Sixteen endpoints at SOURCE, twelve of them stand-ins
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_in[SOURCE] = 1;
-    fork
-      watch_sent();
-    join_none
     tb_top.h.write_reg(SOURCE, RSF_REG_PEER_EN, 32'hFFFF);
     tb_top.h.commit_all(16'h1 << SOURCE, RSF_REG_EP_COUNT, EP_COUNT, RSF_REG_ACT_EP_COUNT, boundary);
     active_count = EP_COUNT;
@@ -426,10 +434,6 @@ module tb_top_ctl_flood;
     read_counter(RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_RX_SRC_DISABLED), disabled_base);
     stand_ins_on = 1;
     feeding = 1;
-    fork
-      run_stand_ins();
-      feed();
-    join_none
 
     // The lost peer's view of SOURCE sees losses the model does not predict, and SOURCE's flush is
     // checked from the packets that never left
