@@ -191,6 +191,22 @@ window model.
        receive pins, no backlogged flow to a live peer stalls for 2,048
        cycles, and every other packet is delivered.
      - ``top_flush_ctl_burst``
+   * - Fifteen peers at one source, twelve of them stand-ins, each sending
+       control cells every 32 to 40 cycles on its own plane while fewer
+       than two cells wait for that link, so the four receive links carry
+       close to four control cells per 18 cycles for 6,000-cycle stretches.
+       The stand-ins grant 64 cells beyond the reported ``next_seq``, echo
+       the source's ``mask_epoch`` and change the backlog of their requests
+       in every cell. The source's host sends packets of 64 to 2,048 bytes,
+       two in five of one cell, to every peer. Between stretches one real
+       peer falls silent until it is counted lost, and the source's
+       ``EP_COUNT`` is lowered to 8 and raised to 16 again. No assertion
+       fires, ``RX_CTRL`` equals the control cells from sources below the
+       count seen at the receive pins, ``RX_SRC_DISABLED`` grows by the
+       others, ``ING_FLUSH`` grows by exactly the cells of the packets that
+       never left, every packet that started leaves whole, and the links
+       average at least three control cells per 18 cycles.
+     - ``top_ctl_flood``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16

@@ -63,6 +63,9 @@ module tb_top_ctl_flood;
   rsf_packet candidates[$];
   bit started[longint];
   longint cells_sent[RSF_NUM_EP][RSF_NUM_CLASSES];
+  longint last_ctrl_to[TB_NUM_EP];
+  longint widest_ctrl_gap[TB_NUM_EP];
+  longint widest_ctrl_end[TB_NUM_EP];
 
   // Control cells at the receive pins of SOURCE
   int rx_beat[TB_NUM_PLANES];
@@ -216,6 +219,13 @@ module tb_top_ctl_flood;
       foreach (cells[i]) begin
         rsf_hdr_t h = rsf_decode_hdr(cells[i].hdr);
         if (h.kind == RSF_KIND_CTRL && h.dst >= FIRST_STAND_IN) note_control(h.dst, cells[i].payload);
+        if (h.kind == RSF_KIND_CTRL && h.dst < TB_NUM_EP && !cells[i].payload[RSF_CTL_CLOSE]) begin
+          if (last_ctrl_to[h.dst] > 0 && starts[i] - last_ctrl_to[h.dst] > widest_ctrl_gap[h.dst]) begin
+            widest_ctrl_gap[h.dst] = starts[i] - last_ctrl_to[h.dst];
+            widest_ctrl_end[h.dst] = starts[i];
+          end
+          last_ctrl_to[h.dst] = starts[i];
+        end
         if (h.kind != RSF_KIND_CREDIT) continue;
         cells_sent[h.dst][h.cls]++;
         if (h.sop) begin
@@ -474,6 +484,10 @@ module tb_top_ctl_flood;
     if (18.0 * real'(measured_cells) / real'(measured_cycles) < MIN_CELLS_PER_SLOT)
       tb_top.h.sb.error($sformatf("only %0d control cells in %0d cycles, the flood is too thin",
                                   measured_cells, measured_cycles));
+
+    for (int e = 1; e < TB_NUM_EP; e++)
+    $display("widest gap between control cells from ep%0d to ep%0d: %0d cycles, ending at cycle %0d",
+             SOURCE, e, widest_ctrl_gap[e], widest_ctrl_end[e]);
 
     // Drain, with the stand-ins still granting
     feeding = 0;
