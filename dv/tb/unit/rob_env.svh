@@ -774,6 +774,53 @@ class rob_env;
     run(3 * gap_timeout + 2000);
   endtask
 
+  // Slow traffic on one window, with a gap timeout long enough that every
+  // early skip must come from the plane-order rule
+  task start_loss_test(int w);
+    gap_timeout = 20000;
+    send_pct = 40;
+    ctl_period = 100;
+    reset_and_enable();
+    open_window(w, 700);
+  endtask
+
+  task settle_plane(int plane);
+    int waited = 0;
+    while (plane_q[plane].size() != 0 && waited < 2000) begin
+      run(1);
+      waited++;
+    end
+    if (plane_q[plane].size() != 0) fail($sformatf("plane %0d did not drain", plane));
+  endtask
+
+  function int cells_waiting(int plane);
+    int n = 0;
+    foreach (plane_q[plane][k]) if (plane_q[plane][k] >= 0) n++;
+    return n;
+  endfunction
+
+  task lose_cells(int plane, int times);
+    repeat (times) begin
+      drop_next[plane] = 1;
+      run(150);
+    end
+  endtask
+
+  // Ten losses on the plane, at least half of them skipped by plane order
+  task check_plane_order_losses(int plane);
+    run(500);
+    lose_cells(plane, 10);
+    if (timeout_skips != 0) fail($sformatf("%0d skips waited for the timeout", timeout_skips));
+    if (plane_skips < 5) fail($sformatf("only %0d of 10 losses skipped by plane order", plane_skips));
+  endtask
+
+  task drain_and_finish();
+    gap_timeout = 2000;
+    vif.csr_gap_timeout = 16'd2000;
+    drain_all();
+    finish();
+  endtask
+
   function void finish();
     string names[4] = '{"unsynced", "window", "duplicate", "resync"};
     int total = 0;

@@ -2,13 +2,7 @@
 module tb_rob_allwin;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
   int busy;
   int cycles;
 
@@ -41,9 +35,6 @@ module tb_rob_allwin;
     $finish;
   end
 
-  initial begin
-    #(10 * 60000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(60000);
 
 endmodule

@@ -2,13 +2,7 @@
 module tb_rob_basic;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   initial begin
     env = new(bus, "rob_basic");
@@ -27,9 +21,6 @@ module tb_rob_basic;
     $finish;
   end
 
-  initial begin
-    #(10 * 20000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(20000);
 
 endmodule

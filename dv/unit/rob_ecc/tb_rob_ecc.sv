@@ -2,13 +2,7 @@
 module tb_rob_ecc;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   // The flag must be up no later than two cycles after the word leaves the
   // macro, which is the cycle after the read.
@@ -92,9 +86,6 @@ module tb_rob_ecc;
     $finish;
   end
 
-  initial begin
-    #(10 * 20000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(20000);
 
 endmodule

@@ -2,37 +2,20 @@
 module tb_rob_plane;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   localparam int Win = 9;
   localparam int Src = Win / RSF_NUM_CLASSES;
 
-  task lose_some(int plane, int times);
-    repeat (times) begin
-      env.drop_next[plane] = 1;
-      env.run(150);
-    end
-  endtask
-
   initial begin
     int skips_before;
     env = new(bus, "rob_plane");
-    env.gap_timeout = 20000;
-    env.send_pct = 40;
-    env.ctl_period = 100;
-    env.reset_and_enable();
-    env.open_window(Win, 700);
+    env.start_loss_test(Win);
     env.open_window(Win + 1, 20);
     env.run(1000);
 
     // a cell lost on one plane goes once every plane has passed a later cell
-    lose_some(2, 20);
+    env.lose_cells(2, 20);
     if (env.plane_skips < 15) env.fail($sformatf("only %0d of 20 losses skipped by plane order", env.plane_skips));
     if (env.timeout_skips != 0) env.fail($sformatf("%0d skips waited for the timeout", env.timeout_skips));
     if (env.max_plane_skip_wait > 1000)
@@ -53,28 +36,22 @@ module tb_rob_plane;
     foreach (env.plane_q[1][k]) if (env.plane_q[1][k] >= 0) env.cell_lost[env.plane_q[1][k]] = 1;
     env.plane_q[1].delete();
     env.run(1000);
-    lose_some(2, 10);
+    env.lose_cells(2, 10);
     env.plane_up[1] = 1;
     env.run(500);
 
     // nor does a plane the source has left out of its transmit mask
     env.announce(Src, 4'b1011);
     env.run(500);
-    lose_some(0, 10);
+    env.lose_cells(0, 10);
     if (env.timeout_skips != 0) env.fail($sformatf("%0d skips waited for the timeout", env.timeout_skips));
     if (env.max_plane_skip_wait > 1000)
       env.fail($sformatf("a plane-order skip took %0d cycles", env.max_plane_skip_wait));
     env.announce(Src, 4'b1111);
-    env.gap_timeout = 2000;
-    bus.csr_gap_timeout = 16'd2000;
-    env.drain_all();
-    env.finish();
+    env.drain_and_finish();
     $finish;
   end
 
-  initial begin
-    #(10 * 60000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(60000);
 
 endmodule

@@ -2,13 +2,7 @@
 module tb_rob_restart_stamp;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   localparam int Win = 9;
   localparam int Src = Win / RSF_NUM_CLASSES;
@@ -18,32 +12,19 @@ module tb_rob_restart_stamp;
   // stamp on a plane reads as later than every cell of the new life
   localparam int OldLifeAhead = 24'h20_0000;
 
-  task automatic settle_plane(int plane);
-    int waited = 0;
-    while (env.plane_q[plane].size() != 0 && waited < 2000) begin
-      env.run(1);
-      waited++;
-    end
-    if (env.plane_q[plane].size() != 0) env.fail($sformatf("plane %0d did not drain", plane));
-  endtask
-
   initial begin
     int skips_before;
     env = new(bus, "rob_restart_stamp");
-    env.gap_timeout = 20000;
-    env.send_pct = 40;
-    env.ctl_period = 100;
-    env.reset_and_enable();
-    env.open_window(Win, 700);
+    env.start_loss_test(Win);
     env.run(1000);
 
     // old life: its last stamp on the slow plane, then nothing more there
     env.send_new = 0;
     env.ctl_period = 0;
     env.run(600);
-    settle_plane(SlowPlane);
+    env.settle_plane(SlowPlane);
     env.queue_stamp(Src, SlowPlane, int'(bus.cal_time[23:0]) + OldLifeAhead);
-    settle_plane(SlowPlane);
+    env.settle_plane(SlowPlane);
     env.plane_stall[SlowPlane] = 1;
 
     // restart announced, the window synced again, then the first normal control cell
@@ -68,23 +49,11 @@ module tb_rob_restart_stamp;
     if (env.released[Win] < 100) env.fail($sformatf("only %0d cells released", env.released[Win]));
 
     // losses of the new life are still found by plane order
-    env.run(500);
-    repeat (10) begin
-      env.drop_next[1] = 1;
-      env.run(150);
-    end
-    if (env.timeout_skips != 0) env.fail($sformatf("%0d skips waited for the timeout", env.timeout_skips));
-    if (env.plane_skips < 5) env.fail($sformatf("only %0d of 10 losses skipped by plane order", env.plane_skips));
-    env.gap_timeout = 2000;
-    bus.csr_gap_timeout = 16'd2000;
-    env.drain_all();
-    env.finish();
+    env.check_plane_order_losses(1);
+    env.drain_and_finish();
     $finish;
   end
 
-  initial begin
-    #(10 * 60000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(60000);
 
 endmodule

@@ -2,13 +2,7 @@
 module tb_rob_sched;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   initial begin
     env = new(bus, "rob_sched");
@@ -31,9 +25,6 @@ module tb_rob_sched;
     $finish;
   end
 
-  initial begin
-    #(10 * 30000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(30000);
 
 endmodule

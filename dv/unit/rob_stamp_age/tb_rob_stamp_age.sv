@@ -2,13 +2,7 @@
 module tb_rob_stamp_age;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   localparam int Win = 9;
   localparam int Src = Win / RSF_NUM_CLASSES;
@@ -52,11 +46,7 @@ module tb_rob_stamp_age;
     int skips_before;
     int waiting;
     env = new(bus, "rob_stamp_age");
-    env.gap_timeout = 20000;
-    env.send_pct = 40;
-    env.ctl_period = 100;
-    env.reset_and_enable();
-    env.open_window(Win, 700);
+    env.start_loss_test(Win);
     env.run(2000);
 
     // The source's link to the plane goes down at its end. Its control cell
@@ -78,8 +68,7 @@ module tb_rob_stamp_age;
     env.run(100);
     env.send_new = 1;
     env.run(3000);
-    waiting = 0;
-    foreach (env.plane_q[DownPlane][k]) if (env.plane_q[DownPlane][k] >= 0) waiting++;
+    waiting = env.cells_waiting(DownPlane);
     if (waiting == 0) env.fail($sformatf("no cell waits on plane %0d", DownPlane));
     env.plane_stall[DownPlane] = 0;
     env.run(1000);
@@ -88,23 +77,11 @@ module tb_rob_stamp_age;
     if (env.released[Win] < 100) env.fail($sformatf("only %0d cells released", env.released[Win]));
 
     // fresh stamps on every plane, so losses are found by plane order again
-    env.run(500);
-    repeat (10) begin
-      env.drop_next[DownPlane] = 1;
-      env.run(150);
-    end
-    if (env.timeout_skips != 0) env.fail($sformatf("%0d skips waited for the timeout", env.timeout_skips));
-    if (env.plane_skips < 5) env.fail($sformatf("only %0d of 10 losses skipped by plane order", env.plane_skips));
-    env.gap_timeout = 2000;
-    bus.csr_gap_timeout = 16'd2000;
-    env.drain_all();
-    env.finish();
+    env.check_plane_order_losses(DownPlane);
+    env.drain_and_finish();
     $finish;
   end
 
-  initial begin
-    #(10 * (OutageCycles + 100000));
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(OutageCycles + 100000);
 
 endmodule

@@ -2,13 +2,7 @@
 module tb_rob_sync_stall;
   import rob_tb_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  rob_if bus (.clk(clk));
-  rob_harness harness (.bus(bus));
-
-  rob_env env;
+  `include "rob_bench.svh"
 
   localparam int Synced[5] = '{3, 9, 20, 33, 47};
 
@@ -62,9 +56,6 @@ module tb_rob_sync_stall;
     $finish;
   end
 
-  initial begin
-    #(10 * 40000);
-    $fatal(1, "watchdog timeout");
-  end
+  initial watchdog(40000);
 
 endmodule
