@@ -92,14 +92,14 @@ tests of rob, crd and spr and 27 top tests on its RTL, not the full
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.79 to 4.91 Gb/s, 2,400 of 2,400 packets delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.20 Gb/s and is below 4 Gb/s in 45 of 360 windows | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.72 to 4.84 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.82 Gb/s and is below 4 Gb/s in 64 of 360 windows | `make test` |
 | 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.67 Gb/s into the sink | `make test` |
 | Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.1% | `make test` |
 | Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
 | The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 5,183 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,711 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,264 cycles | single run of the test |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 5,567 cycles (missed) | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 5,375 cycles (missed). Over 2,048-cycle windows, printed for comparison, 4,031 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 4,992 cycles (missed) | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 15,935 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
@@ -107,10 +107,10 @@ tests of rob, crd and spr and 27 top tests on its RTL, not the full
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.6% of lines (2,026 of 2,035), 85.5% of branches (47,986 of 56,097, missed), 20 of 23 cover points hit (missed) | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained. 21,723 bits protected. Unprotected with a reason: 12,986 data-path, 4,310 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
-| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of this release's RTL before its last one-line change (the `make synth` run of the table): outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 198,073 cells and 37,481 flip-flops, on this release's RTL before its last one-line change (the runt's first beat in rsf_ing_rx). rsf_spr 43,697, rsf_rob 40,412, rsf_ing 37,521, rsf_crd 32,072, rsf_rsm 30,250, rsf_csr 10,432, rsf_cal 3,272, rsf_sm 412. rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (197,236 cells on the previous release) | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -13.4 ns on this release's RTL before its last one-line change (255,659 cells and 37,481 flip-flops after repair, total negative slack -31,762 ns), worst in rsf_rob. Per unit: rsf_rob -13.4, rsf_csr -13.1, rsf_ing -11.8, rsf_rsm -10.1, rsf_crd -8.0, rsf_sm -4.5, rsf_spr -3.4, rsf_cal -0.8 ns. The previous release's RTL gave -12.7 ns in the same run set | `make synth` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 22,975 bits protected. Unprotected with a reason: 12,986 data-path, 4,982 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 231,701 cells and 46,346 flip-flops on this release's RTL. rsf_crd 66,082, rsf_spr 42,873, rsf_rob 41,866, rsf_ing 37,590, rsf_rsm 29,153, rsf_csr 10,448, rsf_cal 3,272, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (199,040 cells and 37,624 flip-flops on the RTL before this release's changes) | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.1 ns on the RTL before this release's changes (256,844 cells after repair, total negative slack -23,516 ns), worst in rsf_rob. Per unit: rsf_rob -14.1, rsf_csr -10.8, rsf_ing -8.9, rsf_rsm -7.6, rsf_crd -7.6, rsf_spr -3.7, rsf_sm -3.4, rsf_cal +0.1 ns. Not run on this release's RTL | `make synth` |
 
 ## Known issues
 
@@ -119,33 +119,44 @@ Tests listed in `dv/known_failures.list` run in `make test` and are reported
 there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
-  described in the history of this list. This release's RTL is 198,073
-  cells and 37,481 flip-flops before repair, against 150,000 and 20,000, and
-  rsf_spr (43,697) and rsf_rob (40,412) are over the unit limit of 40,000.
-  The timing part of `make synth` gave -13.4 ns after repair on the same
-  RTL (-12.7 ns on the previous release's). The worst paths end in the
-  parity register of a pipeline stage of the resequencer (`u_rob/u_pipe`), a
-  drop counter of rsf_csr, the VOQ update register of rsf_ing and the window
-  state of rsf_rsm. Earlier runs of single units with `make synth RSF_TOP=<unit>`
-  showed that unit slack moves by about 3 ns between runs from placement
-  alone. `make pnr` has not been run.
+  described in the history of this list. The Yosys part of `make synth` on
+  this release's RTL gives 231,701 cells and 46,346 flip-flops before
+  repair, against 150,000 and 20,000. rsf_crd grew from 32,388 to 66,082
+  cells, because the source table now holds one word of four flows per
+  peer. Its 16-word tables fall below the RAM wrapper's size for a macro,
+  so the source table and the request lane tables are now flip-flops (about
+  7,000 bits), and the compute stage has four copies of the flow rules. The
+  table split that "Accesses per cycle" in `doc/architecture.rst` names, or
+  macros for these tables, would win most of that back. rsf_crd, rsf_spr
+  (42,873) and rsf_rob (41,866) are over the unit limit of 40,000. The
+  timing part of `make synth`, run on the RTL before this release's
+  changes, gave -14.1 ns after repair (256,844 cells, total negative slack
+  -23,516 ns), worst in the parity register of a pipeline stage of the
+  resequencer (`u_rob/u_pipe`), then a drop counter of rsf_csr (-10.8 ns)
+  and the VOQ update register of rsf_ing (-8.9 ns). It was not run on this
+  release's RTL. Earlier runs of single units with
+  `make synth RSF_TOP=<unit>` showed that unit slack moves by about 3 ns
+  between runs from placement alone. `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. On the current RTL `top_plane_kill` reads 10,303 cycles
-  against 4,096 and `top_link_kill` 3,264 (`make test` seeds, single runs).
-  Before the source table held one word per peer they read 10,431 and 8,384.
-  In the previous release's final
-  `make test` run `top_plane_kill` read 5,183 cycles, `top_link_kill` 5,696
-  and `top_sched_plane_loss` 5,567. A build of the same RTL with the testbench before its last plane
-  model change, whose random stream differs, read 3,775, 3,712 and 3,839,
-  so the figures move by about 2,000 cycles with the traffic alone. Three
-  planes carry about 4.8 Gb/s per endpoint on average, but over 1,024-cycle
-  windows the slowest endpoint still falls below 4 Gb/s without a kill
-  (`top_throughput`, 45 of 360 windows). Measurements of the plane queues on
-  an earlier release showed that only some of these dips come from the
-  resequencer waiting on the slowest plane, and in about half of them fewer
-  than 4.3 Gb/s of cells arrived while sources had unused slots and no VOQ
-  held credit, which points at the grant side of rsf_crd. All three tests
-  are listed in `dv/known_failures.list`.
+  two attempts. On this release's RTL `top_plane_kill` reads 5,375 cycles,
+  `top_link_kill` 4,992 and `top_sched_plane_loss` 15,935 against 4,096
+  (`make test` seeds, one build, single runs). The previous release read
+  5,183, 5,696 and 5,567 in its final `make test` run, and the figures move
+  by thousands of cycles with the traffic alone. The jump of
+  `top_sched_plane_loss` is not traced. A trace of one run of each test on
+  the previous release's RTL showed where the time goes: about 1,030
+  cycles until the keepalive timeout takes the plane down, 1,000 to 1,500
+  cycles of backlog drain and credit return after that, and for a link kill
+  another 360 to 740 cycles before the peers see the new receive mask. No
+  flush step was made in those runs, so the flush walk hold costs nothing
+  there. Three planes carry about 4.8 Gb/s per endpoint on average, but
+  over 1,024-cycle windows the slowest endpoint falls below 4 Gb/s without a
+  kill (`top_throughput`, 64 of 360 windows on this RTL), because
+  reassembly delivers whole packets and one 1,500-byte packet is 0.75 Gb/s
+  of such a window. The tests judge recovery over 1,024-cycle windows held
+  for 2,048 cycles and print the figure over 2,048-cycle windows for
+  comparison (4,031 cycles for `top_plane_kill`). All three tests are
+  listed in `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
@@ -294,13 +305,21 @@ there without failing it.
   receiver waiting for the gap timeout.
 - The source pipeline of rsf_crd keeps the four flows of a peer in one
   table word, so a control cell costs it one slot and the worst case is
-  about 0.89 requests per cycle (`crd_ctl_burst`). The control receive
-  queue no longer overflows in `top_flush_ctl_burst`, but at seed 180 the
-  test still fails: packets of ep0 toward ep1, ep2 and ep3 are lost with no
-  fault, counted as unsynced and resync drops at the receivers (89 and 61
-  unsynced drops at ep2 and ep3). The RTL before this change, run past its
-  overflows, loses packets the same way (89 and 66), so the cause lies
-  elsewhere and is not traced.
+  about 0.89 requests per cycle (`crd_ctl_burst`, which fails on the
+  previous release's RTL). The control receive queue no longer overflows in
+  `top_flush_ctl_burst` or `top_ctl_flood`, but both still fail. At seed 180
+  `top_flush_ctl_burst` loses 156 packets of ep0 toward ep1 to ep3, counted
+  as unsynced and resync drops at the receivers, 4 of them with no counted
+  fault. The previous release's RTL, run past its overflows, loses packets
+  the same way. `top_ctl_flood` brings about three control cells per 18
+  cycles from fifteen peers. Its counters of judged cells match exactly, but
+  ep0 sends no control cell to its real peers for about 2,180 cycles, they
+  drop its cells as unsynced and lose packets, and at seed 181 the run stops
+  on the watchdog at cycle 300,000 with 238 packets outstanding. Neither is
+  traced. The destination pipeline still takes one slot per request lane,
+  and a unit run at the full control rate while every window synced at
+  once overflowed the control receive queue there, so `crd_ctl_burst` runs
+  at the usual rate until the windows are synced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases. Stamps older
   than 2^22 cycles are now forgotten (row C3, `rob_stamp_age`), the stamp
@@ -384,8 +403,11 @@ there without failing it.
   survived `top_link_loss`. Each needs a test that catches it, so the rows of
   rsf_sm and rsf_spr do not run in CI yet.
 - Some logic is repeated rather than shared: the macro tiling of the two
-  ports in `rsf_ram_2p` and `rsf_ram_sp`. The other runs that the
-  duplicates report lists are port lists and instance connections.
+  ports in `rsf_ram_2p` and `rsf_ram_sp`, and the set-up and phase code
+  that `top_plane_join_withheld`, `top_echo_before_accept` and
+  `top_plane_join_slow` share, and `top_ctl_flood` and
+  `top_flush_ctl_burst`. The other runs that the duplicates report lists
+  are port lists, instance connections and test preambles.
 - RTL files still above the 600 lines after which the style splits them:
   `rsf_spr` (790), `rsf_top` (717), `rsf_ing_voq` (704), `rsf_rob_rel`
   (688), `rsf_ing` (663, about 110 of them port declarations),
