@@ -827,6 +827,94 @@ module rsf_tb_harness;
     end
   endfunction
 
+  function automatic void top_up(int src, int depth, int min_len, int max_len, bit [15:0] dst_mask,
+                                 bit [3:0] class_mask);
+    while (drv[src].queue.size() < depth) queue_random(src, 1, min_len, max_len, dst_mask, class_mask);
+  endfunction
+
+  // Slow plane returns at one endpoint
+  task automatic wait_plane_up(int ep, int p, bit up, longint limit, int poll, output longint seen);
+    bit [31:0] status;
+    longint start = cycle;
+    seen = -1;
+    do begin
+      wait_cycles(poll);
+      read_reg(ep, RSF_REG_STATUS, status);
+    end while (status[RSF_STATUS_PLANE_UP_LO+p] != up && cycle - start < limit);
+    if (status[RSF_STATUS_PLANE_UP_LO+p] == up) seen = cycle;
+  endtask
+
+  task automatic cut_plane_link(int ep, int p, int round, int poll, output longint kill_time,
+                                output longint down_time);
+    kill_time = cycle;
+    plane[p].kill_link(ep, 1);
+    wait_plane_up(ep, p, 0, 4 * cfg.ka_timeout, poll, down_time);
+    if (down_time < 0) begin
+      sb.error($sformatf("return %0d: plane %0d still up at ep%0d %0d cycles after its link died",
+                         round, p, ep, cycle - kill_time));
+      down_time = cycle;
+    end
+  endtask
+
+  task automatic restore_plane_link(int ep, int p, int round, int poll, output longint revive_time,
+                                    output longint up_time);
+    revive_time = cycle;
+    plane[p].revive_link(ep);
+    wait_plane_up(ep, p, 1, 8 * cfg.ka_timeout, poll, up_time);
+    if (up_time < 0) begin
+      sb.error($sformatf("return %0d: plane %0d never came back at ep%0d", round, p, ep));
+      up_time = cycle;
+    end
+  endtask
+
+  function automatic void check_down_plane_idle(int ep, int p, int round, longint data_at_down);
+    if (plane[p].data_in_cells != data_at_down)
+      sb.error($sformatf("return %0d: %0d credit cells entered plane %0d while it was down at ep%0d",
+                         round, plane[p].data_in_cells - data_at_down, p, ep));
+  endfunction
+
+  function automatic void set_plane_latency(int slow, int slow_min, int slow_max, int fast_min,
+                                            int fast_max);
+    for (int p = 0; p < TB_NUM_PLANES; p++) begin
+      plane[p].lat_min = p == slow ? slow_min : fast_min;
+      plane[p].lat_max = p == slow ? slow_max : fast_max;
+    end
+  endfunction
+
+  // Control cells from src to dst that name joined in tx_mask are dropped on the planes in carriers
+  function automatic void drop_tx_mask(int src, int dst, int joined, bit [3:0] carriers, bit on);
+    for (int p = 0; p < TB_NUM_PLANES; p++)
+    if (carriers[p]) plane[p].tx_mask_drop[src][dst] = on ? 4'h1 << joined : 4'h0;
+  endfunction
+
+  task automatic read_losses(int ep, output int window, output int group);
+    int counts[RSF_NUM_DROPS];
+    read_drops(ep, counts);
+    window = counts[RSF_DROP_ROB_WINDOW];
+    group = counts[RSF_DROP_RSM_GAP] + counts[RSF_DROP_RSM_NO_SOP] + counts[RSF_DROP_RSM_LENGTH];
+  endtask
+
+  // Every packet from src reaches dst, for a case in which no link or plane dies holding one
+  task automatic check_no_loss(int src, int dst);
+    int window;
+    int group;
+    int undelivered = 0;
+    read_losses(dst, window, group);
+    $display("ep%0d: ROB_WINDOW %0d, RSM_GAP/NO_SOP/LENGTH %0d (model %0d and %0d), %0d of %0d packets from ep%0d delivered",
+             dst, window, group, model.exp_drop[dst][RSF_DROP_ROB_WINDOW], model.gap_group(dst),
+             sb.delivered_packets[dst], model.packets_in[src], src);
+    if (model.exp_drop[dst][RSF_DROP_ROB_WINDOW] != 0 || model.gap_group(dst) != 0)
+      sb.error("the model saw a cell lost in a plane, which this case never loses");
+    if (window != 0)
+      sb.error($sformatf("ep%0d: %0d cells of ep%0d dropped as ROB_WINDOW", dst, window, src));
+    if (group != 0)
+      sb.error($sformatf("ep%0d: %0d packets of ep%0d dropped by reassembly", dst, group, src));
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) undelivered += model.pending[rsf_flow(src, dst, c)].size();
+    if (undelivered != 0 || sb.delivered_packets[dst] != model.packets_in[src])
+      sb.error($sformatf("ep%0d delivered %0d of the %0d packets ep%0d sent, %0d still pending",
+                         dst, sb.delivered_packets[dst], model.packets_in[src], src, undelivered));
+  endtask
+
   // Test selection for the shared top-level build
   function automatic bit selected(string name);
     string chosen;

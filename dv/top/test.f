@@ -1,6 +1,7 @@
 -f rtl/rsf.f
 -f dv/sva.f
 -f dv/tb/tb.f
++incdir+dv/top
 dv/top/top_changes/tb_top_changes.sv
 dv/top/top_dead_peer/tb_top_dead_peer.sv
 dv/top/top_ep_reset/tb_top_ep_reset.sv

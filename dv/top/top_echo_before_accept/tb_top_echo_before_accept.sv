@@ -4,25 +4,14 @@ module tb_top_echo_before_accept;
   import rsf_tb_pkg::*;
 
   localparam int PEER = 0;
-  localparam int SOURCE = 1;
-  localparam int SLOW = 3;
-  localparam int SLOW_MIN = 190;
-  localparam int SLOW_MAX = 200;
-  localparam int FAST_MIN = 20;
-  localparam int FAST_MAX = 30;
-  localparam int MIN_LEN = 1024;
-  localparam int MAX_LEN = 2048;
-  localparam int QUEUE_DEPTH = 8;
   localparam int WARM_CYCLES = 3_000;
   localparam int RESET_CYCLES = 40;
   localparam int ACT_MARGIN = 64;
   localparam int DOWN_SETTLE = 300;
   localparam int JOIN_RUN = 3_000;
   localparam int UP_LIMIT = 20_000;
-  localparam int POLL = 16;
   localparam int MAX_TOGGLES = 10;
   localparam bit [3:0] ALL_PLANES = 4'hF;
-  localparam bit [3:0] LOAD_CLASSES = 4'h7;
   localparam int TRIGGER_CLASS = 3;
   localparam longint FOREVER = 64'sh7FFF_FFFF_FFFF_FFFF;
 
@@ -44,19 +33,13 @@ module tb_top_echo_before_accept;
   localparam int REQUEST_AIMS[NUM_ROUNDS] = '{15, 5, 25, 5, 15, 25, 10, 20, 30, 0, 10, 20};
   localparam int GAIN_AIMS[NUM_ROUNDS] = '{40, 25, 45, 45, 55, 65, 30, 50, 60, 20, 40, 70};
 
-  rsf_join_watch watch;
-
-  // Source load
-  bit load_on;
-
   // Class 3 stays empty, so that one short packet of it makes the source send a request at once
-  initial
-    forever begin
-      wait (load_on);
-      while (tb_top.h.drv[SOURCE].queue.size() < QUEUE_DEPTH)
-        tb_top.h.queue_random(SOURCE, 1, MIN_LEN, MAX_LEN, 16'h1 << PEER, LOAD_CLASSES);
-      tb_top.h.wait_cycles(POLL);
-    end
+  localparam int LOAD_DEST = PEER;
+  localparam bit [3:0] LOAD_CLASSES = 4'h7;
+
+  `include "top_slow_plane.svh"
+
+  rsf_join_watch watch;
 
   // STATUS with the cycles around the read, so a change it shows lies in (first, last]
   task automatic sample_status(int ep, output bit [31:0] status, output longint first,
@@ -67,13 +50,9 @@ module tb_top_echo_before_accept;
   endtask
 
   task automatic wait_slow_up(bit up, longint limit);
-    bit [31:0] status;
-    longint start = tb_top.h.cycle;
-    do begin
-      tb_top.h.wait_cycles(POLL);
-      tb_top.h.read_reg(SOURCE, RSF_REG_STATUS, status);
-    end while (status[RSF_STATUS_PLANE_UP_LO+SLOW] != up && tb_top.h.cycle - start < limit);
-    if (status[RSF_STATUS_PLANE_UP_LO+SLOW] != up)
+    longint seen;
+    tb_top.h.wait_plane_up(SOURCE, SLOW, up, limit, POLL, seen);
+    if (seen < 0)
       tb_top.h.sb.error($sformatf("plane %0d never went %s at ep%0d", SLOW, up ? "up" : "down",
                                   SOURCE));
   endtask
@@ -96,16 +75,8 @@ module tb_top_echo_before_accept;
       tb_top.h.wait_cycles(1);
   endtask
 
-  task automatic read_losses(output int window, output int group);
-    int counts[RSF_NUM_DROPS];
-    tb_top.h.read_drops(PEER, counts);
-    window = counts[RSF_DROP_ROB_WINDOW];
-    group = counts[RSF_DROP_RSM_GAP] + counts[RSF_DROP_RSM_NO_SOP] + counts[RSF_DROP_RSM_LENGTH];
-  endtask
-
   function automatic void withhold_fast(bit on);
-    for (int p = 0; p < TB_NUM_PLANES; p++)
-    if (p != SLOW) tb_top.h.plane[p].tx_mask_drop[SOURCE][PEER] = on ? 4'h1 << SLOW : 4'h0;
+    tb_top.h.drop_tx_mask(SOURCE, PEER, SLOW, ~(4'h1 << SLOW), on);
   endfunction
 
   function automatic bit reached_joined(longint since);
@@ -271,7 +242,7 @@ module tb_top_echo_before_accept;
     end while (status[RSF_STATUS_PLANE_ACT_HI:RSF_STATUS_PLANE_ACT_LO] != ALL_PLANES &&
                tb_top.h.cycle - join_wait < UP_LIMIT);
     tb_top.h.wait_cycles(JOIN_RUN);
-    read_losses(window, group);
+    tb_top.h.read_losses(PEER, window, group);
     watch.log_echoes = 0;
     watch.log_sends = 0;
     foreach (tb_top.h.plane[SLOW].in_log[SOURCE][i])
@@ -334,10 +305,7 @@ module tb_top_echo_before_accept;
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 600_000;
     tb_top.h.cfg.num_ep = 2;
-    for (int p = 0; p < TB_NUM_PLANES; p++) begin
-      tb_top.h.plane[p].lat_min = p == SLOW ? SLOW_MIN : FAST_MIN;
-      tb_top.h.plane[p].lat_max = p == SLOW ? SLOW_MAX : FAST_MAX;
-    end
+    tb_top.h.set_plane_latency(SLOW, SLOW_MIN, SLOW_MAX, FAST_MIN, FAST_MAX);
     tb_top.h.bring_up();
     watch = new(SOURCE, PEER, SLOW, tb_top.h.sb);
     watch.echo_valid_bit = ECHO_VALID_BIT;
