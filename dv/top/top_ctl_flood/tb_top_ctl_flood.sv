@@ -3,16 +3,14 @@
 module tb_top_ctl_flood;
   import rsf_tb_pkg::*;
 
-  localparam int SOURCE = 0;
+  `include "top_stand_ins.svh"
+
   localparam int LOST = 1;
-  localparam int EP_COUNT = 16;
   localparam int LOW_COUNT = 8;
-  localparam int FIRST_STAND_IN = TB_NUM_EP;
   localparam int PORT_DEPTH = 6;
   localparam int POLL = 16;
   localparam int FLOOD_CYCLES = 6000;
   localparam int FLUSH_HOLD = 3000;
-  localparam int SETTLE = 512;
 
   // Every real endpoint keeps REFRESH at 320 or more, so that no peer counts another lost while
   // its control cells wait behind data
@@ -33,8 +31,6 @@ module tb_top_ctl_flood;
   localparam real MIN_CELLS_PER_SLOT = 3.0;
 
   bit active;
-  bit stand_ins_on;
-  bit stand_ins_paused;
   bit feeding;
   int host_limit = EP_COUNT;
   int active_count = TB_NUM_EP;
@@ -45,19 +41,11 @@ module tb_top_ctl_flood;
   int guard_low;
   int guard_high;
 
-  // Stand-ins as sources toward SOURCE and as destinations of its flows
-  int ctl_seq[RSF_NUM_EP];
-  longint next_due[RSF_NUM_EP];
+  // Send times, sequence numbers and mask epoch echoes of the stand-ins
   longint last_sent[RSF_NUM_EP];
   longint closest_gap = -1;
-  bit request_seen[RSF_NUM_EP][RSF_NUM_CLASSES];
-  int request_epoch[RSF_NUM_EP][RSF_NUM_CLASSES];
-  int request_next[RSF_NUM_EP][RSF_NUM_CLASSES];
-  int own_epoch[RSF_NUM_EP][RSF_NUM_CLASSES];
-  bit own_synced[RSF_NUM_EP][RSF_NUM_CLASSES];
   int own_next[RSF_NUM_EP][RSF_NUM_CLASSES];
   int echo_epoch[RSF_NUM_EP];
-  longint stand_in_cells;
 
   // Packets of SOURCE that may be flushed, and what left the endpoint
   rsf_packet candidates[$];
@@ -68,8 +56,6 @@ module tb_top_ctl_flood;
   longint widest_ctrl_end[TB_NUM_EP];
 
   // Control cells at the receive pins of SOURCE
-  int rx_beat[TB_NUM_PLANES];
-  bit [63:0] rx_hdr[TB_NUM_PLANES];
   bit rx_close[TB_NUM_PLANES];
   longint ctrl_passed;
   longint ctrl_refused;
@@ -81,18 +67,11 @@ module tb_top_ctl_flood;
     if (active) begin
       if (measuring) measured_cycles++;
       for (int p = 0; p < TB_NUM_PLANES; p++) begin
-        if (!tb_top.h.pl_rx_valid[SOURCE][p]) begin
-          rx_beat[p] = 0;
-          continue;
-        end
-        if (rx_beat[p] < RSF_HDR_BEATS)
-          rx_hdr[p][32*(1-rx_beat[p])+:32] = tb_top.h.pl_rx_data[SOURCE][RSF_LINK_W*p+:RSF_LINK_W];
-        if (rx_beat[p] == RSF_HDR_BEATS + (RSF_CTL_CLOSE / 32))
+        automatic int beat = rx_word(p);
+        if (beat == RSF_HDR_BEATS + (RSF_CTL_CLOSE / 32))
           rx_close[p] = tb_top.h.pl_rx_data[SOURCE][RSF_LINK_W*p+(RSF_CTL_CLOSE%32)];
-        rx_beat[p]++;
-        if (rx_beat[p] == RSF_CELL_BEATS) begin
+        if (beat == RSF_CELL_BEATS - 1) begin
           automatic rsf_hdr_t h = rsf_decode_hdr(rx_hdr[p]);
-          rx_beat[p] = 0;
           if (h.kind == RSF_KIND_CTRL && h.dst == SOURCE && !rx_close[p]) begin
             if (measuring) measured_cells++;
             if (h.src < active_count) ctrl_passed++;
@@ -126,22 +105,6 @@ module tb_top_ctl_flood;
     payload[RSF_CTL_ECHO_EPOCH_LO+:3] = 3'(echo_epoch[peer]);
     payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(payload);
     return payload;
-  endfunction
-
-  function automatic rsf_cell stand_in_cell(int peer);
-    rsf_cell item = new;
-    item.hdr = '0;
-    item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO] = 4'(SOURCE);
-    item.hdr[RSF_HDR_SRC_HI:RSF_HDR_SRC_LO] = 4'(peer);
-    item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] = 2'(RSF_KIND_CTRL);
-    item.hdr[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO] = 12'(ctl_seq[peer]);
-    item.hdr[RSF_HDR_TS_HI:RSF_HDR_TS_LO] = 24'(tb_top.h.cycle);
-    item.hdr[RSF_HDR_SOP] = 1'b1;
-    item.hdr[RSF_HDR_EOP] = 1'b1;
-    item.hdr[RSF_HDR_CRC_HI:RSF_HDR_CRC_LO] = rsf_crc8(item.hdr[63:8]);
-    item.payload = stand_in_payload(peer);
-    ctl_seq[peer] = (ctl_seq[peer] + 1) % TB_SEQ_MOD;
-    return item;
   endfunction
 
   // Cells toward SOURCE that are ready for the link of plane p
@@ -185,25 +148,11 @@ module tb_top_ctl_flood;
     end
   endtask
 
-  // A stand-in grants the whole window beyond the reported next_seq, echoes our mask epoch, and
-  // follows grants and resync demands for its own flows as a source does
+  // A stand-in grants the whole window beyond the reported next_seq and echoes our mask epoch
   function automatic void note_control(int peer, bit [RSF_CELL_BITS-1:0] payload);
     if (payload[RSF_CTL_CLOSE]) return;
     echo_epoch[peer] = payload[RSF_CTL_MASK_EPOCH_LO+:3];
-    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
-      rsf_ctl_lane_t lane = rsf_decode_lane(payload, c);
-      if (lane.req_valid) begin
-        request_seen[peer][c]  = 1;
-        request_epoch[peer][c] = lane.req_epoch;
-        request_next[peer][c]  = lane.next_seq;
-      end
-      if (lane.gnt_valid && lane.gnt_epoch == own_epoch[peer][c]) begin
-        if (lane.gnt_resync) begin
-          own_epoch[peer][c]  = (own_epoch[peer][c] + 1) % (1 << RSF_EPOCH_W);
-          own_synced[peer][c] = 0;
-        end else own_synced[peer][c] = 1;
-      end
-    end
+    follow_lanes(peer, payload);
   endfunction
 
   function automatic longint packet_key(int dst, int cls, int pkt_no);
@@ -265,26 +214,6 @@ module tb_top_ctl_flood;
     foreach (drv.queue[i]) if (drv.queue[i].dst >= from) return 1;
     return 0;
   endfunction
-
-  task automatic read_counter(bit [15:0] addr, output int value);
-    bit [31:0] raw;
-    tb_top.h.read_reg(SOURCE, addr, raw);
-    value = raw;
-  endtask
-
-  task automatic read_flush(output int value);
-    read_counter(RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_ING_FLUSH), value);
-  endtask
-
-  // Control toward SOURCE is held long enough that none is in flight when RX_CTRL is read
-  task automatic quiet_read(bit [15:0] addr, output int value);
-    stand_ins_paused = 1;
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.hold_ctrl(e, SOURCE);
-    tb_top.h.wait_cycles(SETTLE);
-    read_counter(addr, value);
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.release_ctrl(e, SOURCE);
-    stand_ins_paused = 0;
-  endtask
 
   task automatic check_rx_ctrl(string when, int offset);
     int value;
@@ -450,13 +379,8 @@ module tb_top_ctl_flood;
     for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) tb_top.h.model.free_mask[LOST][r] = 1;
     tb_top.h.model.free_mask[SOURCE][RSF_DROP_ING_FLUSH] = 1;
     tb_top.h.wait_cycles(4 * REFRESH_MAX);
-    stand_ins_paused = 1;
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.hold_ctrl(e, SOURCE);
-    tb_top.h.wait_cycles(SETTLE);
-    read_counter(RSF_REG_RX_CTRL, rx_ctrl_offset);
+    quiet_read(RSF_REG_RX_CTRL, rx_ctrl_offset);
     rx_ctrl_offset -= int'(ctrl_passed);
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.release_ctrl(e, SOURCE);
-    stand_ins_paused = 0;
 
     // Flood alone
     flood(FLOOD_CYCLES);

@@ -3,9 +3,9 @@
 module tb_top_flush_ctl_burst;
   import rsf_tb_pkg::*;
 
-  localparam int SOURCE = 0;
+  `include "top_stand_ins.svh"
+
   localparam int LOST = 1;
-  localparam int EP_COUNT = 16;
   localparam int ROUNDS = 3;
   localparam int MIN_LEN = 1024;
   localparam int MAX_LEN = 2048;
@@ -17,9 +17,6 @@ module tb_top_flush_ctl_burst;
   localparam int REFRESH_MIN = 320;
   localparam int REFRESH_MAX = 400;
 
-  // Endpoints 4 to 15 exist only as control cells that the test puts on the planes toward this
-  // endpoint. Each answers the requests it sees with a grant and keeps its own flows synced.
-  localparam int FIRST_STAND_IN = TB_NUM_EP;
   localparam int STAND_IN_GAP_MIN = 100;
   localparam int STAND_IN_GAP_MAX = 180;
   localparam int UP_MASK_LO = 306;
@@ -34,14 +31,9 @@ module tb_top_flush_ctl_burst;
   // more than that.
   localparam int STALL_LIMIT = 2048;
 
-  // Control cells already inside a plane have arrived this long after their source went quiet
-  localparam int SETTLE = 512;
-
   bit feeding;
   bit feed_lost;
   bit tracking;
-  bit stand_ins_on;
-  bit stand_ins_paused;
   int gap_min = STAND_IN_GAP_MIN;
   int gap_max = STAND_IN_GAP_MAX;
 
@@ -51,20 +43,8 @@ module tb_top_flush_ctl_burst;
   int flushed_packets;
   int started[RSF_NUM_CLASSES];
 
-  // Stand-in peers, as destinations of our flows and as sources of their own
-  int ctl_seq[RSF_NUM_EP];
-  longint next_due[RSF_NUM_EP];
-  bit request_seen[RSF_NUM_EP][RSF_NUM_CLASSES];
-  int request_epoch[RSF_NUM_EP][RSF_NUM_CLASSES];
-  int request_next[RSF_NUM_EP][RSF_NUM_CLASSES];
-  int own_epoch[RSF_NUM_EP][RSF_NUM_CLASSES];
-  bit own_synced[RSF_NUM_EP][RSF_NUM_CLASSES];
-  longint stand_in_cells;
-
   // Control cells into this endpoint, taken from its receive pins
   bit active;
-  int rx_beat[TB_NUM_PLANES];
-  bit [63:0] rx_hdr[TB_NUM_PLANES];
   longint ctrl_arrived;
   longint ctrl_times[$];
   int ctrl_sources[$];
@@ -72,16 +52,9 @@ module tb_top_flush_ctl_burst;
   always @(posedge tb_top.h.clk)
     if (active)
       for (int p = 0; p < TB_NUM_PLANES; p++) begin
-        if (!tb_top.h.pl_rx_valid[SOURCE][p]) begin
-          rx_beat[p] = 0;
-          continue;
-        end
-        if (rx_beat[p] < RSF_HDR_BEATS)
-          rx_hdr[p][32*(1-rx_beat[p])+:32] = tb_top.h.pl_rx_data[SOURCE][RSF_LINK_W*p+:RSF_LINK_W];
-        rx_beat[p]++;
-        if (rx_beat[p] == RSF_CELL_BEATS) begin
+        automatic int beat = rx_word(p);
+        if (beat == RSF_CELL_BEATS - 1) begin
           automatic rsf_hdr_t h = rsf_decode_hdr(rx_hdr[p]);
-          rx_beat[p] = 0;
           if (h.kind == RSF_KIND_CTRL && h.dst == SOURCE) begin
             ctrl_arrived++;
             if (tracking) begin
@@ -110,22 +83,6 @@ module tb_top_flush_ctl_burst;
     payload[UP_MASK_LO+:RSF_NUM_PLANES] = '1;
     payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(payload);
     return payload;
-  endfunction
-
-  function automatic rsf_cell stand_in_cell(int peer);
-    rsf_cell item = new;
-    item.hdr = '0;
-    item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO] = 4'(SOURCE);
-    item.hdr[RSF_HDR_SRC_HI:RSF_HDR_SRC_LO] = 4'(peer);
-    item.hdr[RSF_HDR_KIND_HI:RSF_HDR_KIND_LO] = 2'(RSF_KIND_CTRL);
-    item.hdr[RSF_HDR_SEQ_HI:RSF_HDR_SEQ_LO] = 12'(ctl_seq[peer]);
-    item.hdr[RSF_HDR_TS_HI:RSF_HDR_TS_LO] = 24'(tb_top.h.cycle);
-    item.hdr[RSF_HDR_SOP] = 1'b1;
-    item.hdr[RSF_HDR_EOP] = 1'b1;
-    item.hdr[RSF_HDR_CRC_HI:RSF_HDR_CRC_LO] = rsf_crc8(item.hdr[63:8]);
-    item.payload = stand_in_payload(peer);
-    ctl_seq[peer] = (ctl_seq[peer] + 1) % TB_SEQ_MOD;
-    return item;
   endfunction
 
   // Each stand-in keeps to one plane, so its cells arrive in the order they were made
@@ -168,23 +125,9 @@ module tb_top_flush_ctl_burst;
     end
   endtask
 
-  // A stand-in answers a sync with a grant at the reported next_seq, and follows the grants and
-  // resync demands for its own flows as a source does
+  // A stand-in answers a sync with a grant at the reported next_seq
   function automatic void note_control(int peer, bit [RSF_CELL_BITS-1:0] payload);
-    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
-      rsf_ctl_lane_t lane = rsf_decode_lane(payload, c);
-      if (lane.req_valid) begin
-        request_seen[peer][c]  = 1;
-        request_epoch[peer][c] = lane.req_epoch;
-        request_next[peer][c]  = lane.next_seq;
-      end
-      if (lane.gnt_valid && lane.gnt_epoch == own_epoch[peer][c]) begin
-        if (lane.gnt_resync) begin
-          own_epoch[peer][c]  = (own_epoch[peer][c] + 1) % (1 << RSF_EPOCH_W);
-          own_synced[peer][c] = 0;
-        end else own_synced[peer][c] = 1;
-      end
-    end
+    follow_lanes(peer, payload);
   endfunction
 
   task automatic feed();
@@ -232,16 +175,6 @@ module tb_top_flush_ctl_burst;
     return cells;
   endfunction
 
-  task automatic read_counter(bit [15:0] addr, output int value);
-    bit [31:0] raw;
-    tb_top.h.read_reg(SOURCE, addr, raw);
-    value = raw;
-  endtask
-
-  task automatic read_flush(output int value);
-    read_counter(RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_ING_FLUSH), value);
-  endtask
-
   function automatic longint cells_to(int peer);
     longint total = 0;
     for (int p = 0; p < TB_NUM_PLANES; p++) total += tb_top.h.plane[p].data_out[peer][SOURCE];
@@ -255,21 +188,16 @@ module tb_top_flush_ctl_burst;
   endfunction
 
   // Every control cell that reached the receive pins passed the filter, so RX_CTRL counts each of
-  // them. Control toward this endpoint is held long enough that none is in flight when we read.
+  // them
   task automatic check_rx_ctrl(string when, int offset);
     int value;
-    stand_ins_paused = 1;
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.hold_ctrl(e, SOURCE);
-    tb_top.h.wait_cycles(SETTLE);
-    read_counter(RSF_REG_RX_CTRL, value);
+    quiet_read(RSF_REG_RX_CTRL, value);
     $display("%s: RX_CTRL %0d, %0d control cells reached the receive pins", when, value - offset,
              ctrl_arrived);
     if (value - offset != ctrl_arrived)
       tb_top.h.sb.error($sformatf(
           "%s: RX_CTRL counts %0d control cells, but %0d passed the receive filter", when,
           value - offset, ctrl_arrived));
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.release_ctrl(e, SOURCE);
-    stand_ins_paused = 0;
   endtask
 
   // Control arrivals from every peer but the lost one while it was lost
@@ -435,13 +363,8 @@ module tb_top_flush_ctl_burst;
     read_flush(flush_base);
 
     // Cells that arrived before the stand-ins and the commit are left out of the count
-    stand_ins_paused = 1;
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.hold_ctrl(e, SOURCE);
-    tb_top.h.wait_cycles(SETTLE);
-    read_counter(RSF_REG_RX_CTRL, rx_ctrl_offset);
+    quiet_read(RSF_REG_RX_CTRL, rx_ctrl_offset);
     rx_ctrl_offset -= int'(ctrl_arrived);
-    for (int e = 1; e < TB_NUM_EP; e++) tb_top.h.release_ctrl(e, SOURCE);
-    stand_ins_paused = 0;
 
     for (int round = 0; round < ROUNDS; round++) begin
       lose_peer(round, round_expected);
