@@ -403,11 +403,10 @@ there without failing it.
   survived `top_link_loss`. Each needs a test that catches it, so the rows of
   rsf_sm and rsf_spr do not run in CI yet.
 - Some logic is repeated rather than shared: the macro tiling of the two
-  ports in `rsf_ram_2p` and `rsf_ram_sp`, and the set-up and phase code
-  that `top_plane_join_withheld`, `top_echo_before_accept` and
-  `top_plane_join_slow` share, and `top_ctl_flood` and
-  `top_flush_ctl_burst`. The other runs that the duplicates report lists
-  are port lists, instance connections and test preambles.
+  ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
+  `top_ctl_flood` and `top_flush_ctl_burst` both declare. The other runs
+  that the duplicates report lists are port lists, instance connections
+  and test preambles of the same shape.
 - RTL files still above the 600 lines after which the style splits them:
   `rsf_spr` (790), `rsf_top` (717), `rsf_ing_voq` (704), `rsf_rob_rel`
   (688), `rsf_ing` (663, about 110 of them port declarations),
