@@ -185,9 +185,25 @@ there without failing it.
   wide (0 to 364 at ep0 of `top_sched_stamp_wrap`, seed 176), so the check
   catches little there. It also takes a cell to be judged less than 72
   cycles after its last beat, which the specification does not state.
-- `top_plane_oneway_sched_keepalive` saw a credit cell sent on a plane whose
-  receiver was quiet while an urgent keepalive was owed (seed 144, previous
-  release). It passes on this RTL, and the case was not traced.
+- `top_plane_oneway_sched_keepalive` sees a credit cell sent on a plane whose
+  receiver was quiet while an urgent keepalive was owed (seed 144). It failed
+  so on an earlier release, passed on the previous one and fails again on
+  this release's RTL. The case is not traced.
+- Three more top tests that passed on the previous release fail on this
+  release's RTL, and none is traced. `top_restart_old_stamps` trips the
+  host-input handshake check of ep1 (`a_valid_held`) in the cycle after its
+  first reset begins at seed 180. The testbench driver drops `tvalid` a
+  cycle before `rst_n` falls, and the harness drives the two from separate
+  processes at the same clock edge, which is the suspected cause. At seed 1
+  it reaches its case in only 3 of 8 rounds, under its own floor of the
+  case, and it passes at seed 2. Every round that ran delivered every packet
+  of the new life. `top_plane_link_credit_restart` sees credit pulses 983
+  cycles after the kill, before the plane can be down (seed 143).
+  `top_changes` reads `ING_FLUSH` 542 at ep1 against the model's 645 to 738
+  and a drop counter 3 of 5 against 0 (seed 138). Its earlier failure, the
+  grants with resync that the removed endpoint sends, is what "Idle credit
+  reclaim" requires, and the test now allows them there. All three are in
+  `dv/known_failures.list`.
 - The three timebase-step tests (`rob_late_double`, `top_sched_late_count`,
   `top_sched_stamp_wrap`) lost scheduled packets because their hosts offered
   more than the calendar carries. A VOQ named in the same slot on every plane
