@@ -616,6 +616,9 @@ module rsf_tb_harness;
 
   // Reset of one endpoint for the given cycles, starting now
   task automatic reset_endpoint(int ep, int cycles, output longint release_cycle);
+    // Set away from the clock edge, so the reset pin and the models' reset
+    // of their host ports both see it at the same edge.
+    @(negedge clk);
     release_cycle = cycle + cycles;
     resets.release_at[ep] = release_cycle;
     wait_cycles(2);
