@@ -190,14 +190,14 @@ there without failing it.
   so on an earlier release, passed on the previous one and fails again on
   this release's RTL. The case is not traced.
 - Three more top tests that passed on the previous release fail on this
-  release's RTL, and none is traced. `top_restart_old_stamps` trips the
-  host-input handshake check of ep1 (`a_valid_held`) in the cycle after its
-  first reset begins at seed 180. The testbench driver drops `tvalid` a
-  cycle before `rst_n` falls, and the harness drives the two from separate
-  processes at the same clock edge, which is the suspected cause. At seed 1
-  it reaches its case in only 3 of 8 rounds, under its own floor of the
-  case, and it passes at seed 2. Every round that ran delivered every packet
-  of the new life. `top_plane_link_credit_restart` sees credit pulses 983
+  release's RTL, and two are not traced. `top_restart_old_stamps` delivers
+  every packet of the new life in all 8 rounds at seed 180, but new data
+  waits on plane 2 with only the old stamp from it in just 2 of 8 rounds,
+  under the test's own floor of rounds that reach the case (1 of 8 at
+  seed 1, and it passes at seed 2). The plane join handshake now holds
+  credit cells off plane 2 until the echo, which is the likely reason the
+  case comes up less often. That was not checked.
+  `top_plane_link_credit_restart` sees credit pulses 983
   cycles after the kill, before the plane can be down (seed 143).
   `top_changes` reads `ING_FLUSH` 542 at ep1 against the model's 645 to 738
   and a drop counter 3 of 5 against 0 (seed 138). Its earlier failure, the
