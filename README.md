@@ -84,11 +84,17 @@ What is built and runs at the top level today:
 ## Results
 
 Every figure names the make target that measured it. Targets are those of
-the requirements. The simulation figures come from the previous release's
-full `make test` run and were not measured again on this release's RTL,
-except where the known issues give a new figure. This release ran the unit
-tests of rob, crd and spr and 27 top tests on its RTL, not the full
-`make test`, coverage, formal, mutants or synthesis.
+the requirements. This release's figures come from one `.ci/run` on a clean
+clone of its RTL (lint, elab, six proofs, `make test`, coverage and the CI
+rows of the deliberate test bugs) and from single runs of the recovery and
+throughput tests on a build of the same RTL. Later commits changed only the
+testbench (shared tasks of the plane join, control burst and rob unit tests,
+and the harness's endpoint reset timing), the lists and the documents, and
+the tests those changes touch were run again. The Yosys part of
+`make synth` ran on this release's RTL and its timing part on the RTL before
+this release's changes. Not run on this release's RTL: `make campaign`,
+`make faultsim`, `make model`, `make gls` and the timing part of
+`make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -106,7 +112,7 @@ tests of rob, crd and spr and 27 top tests on its RTL, not the full
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.6% of lines (2,026 of 2,035), 85.5% of branches (47,986 of 56,097, missed), 20 of 23 cover points hit (missed) | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.5% of lines (2,069 of 2,079), 85.4% of branches (55,992 of 65,571, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 22,975 bits protected. Unprotected with a reason: 12,986 data-path, 4,982 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 231,701 cells and 46,346 flip-flops on this release's RTL. rsf_crd 66,082, rsf_spr 42,873, rsf_rob 41,866, rsf_ing 37,590, rsf_rsm 29,153, rsf_csr 10,448, rsf_cal 3,272, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (199,040 cells and 37,624 flip-flops on the RTL before this release's changes) | `make synth` |
@@ -396,21 +402,22 @@ there without failing it.
   by the block's constants with no parameter to shrink them. The free map is
   checked at 128 cells and only to depth 20 since it gained a free count,
   and ownership is promised only up to the first double free (a fault).
-- Coverage misses its target: 85.5% of branches against 90%, and three
+- Coverage misses its target: 85.4% of branches against 90%, and three
   cover points are never hit (`cp_grant_resync`, `cp_restart_announced`,
   `cp_sync_request`). They read control-cell fields in the plane model, and
   an earlier run did see the sync request and the resync grant, so the cover
-  code itself may be at fault. The five listed tests that fail stop before
-  they write coverage data, so their code is not counted.
+  code itself may be at fault. The listed tests that fail stop before they
+  write coverage data, so their code is not counted.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
 - Deliberate test bugs: 30 rows are in `dv/mutants/mutants.tsv`. Four
   were drawn on the previous release, two on rsf_ing against its unit test
   `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
-  `top_link_loss`. This release moved the lines of M010, M015, M016, M033
-  and M034 to follow edits above them, and each of the five was run alone
-  against its test and killed. Every row that ran is caught by its test except M030, a
+  `top_link_loss`. This release moved the lines of M010, M015, M016 and
+  M028 to follow edits, and M016 now names the elig compare of one class in
+  the reworked `rsf_crd_src_out`. The CI rows were run by `.ci/run` on this
+  release's RTL and each was killed by its test. Every row that ran is caught by its test except M030, a
   push of a window onto the grant scheduler's active list that only saves
   one or two cycles, which is waived with its reason in
   `dv/mutants/waivers.tsv`. The ing rows M033 and M034 are killed by `ing_basic`. M035
