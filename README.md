@@ -417,7 +417,7 @@ there without failing it.
   `top_link_loss`. This release moved the lines of M010, M015, M016 and
   M028 to follow edits, and M016 now names the elig compare of one class in
   the reworked `rsf_crd_src_out`. The CI rows were run by `.ci/run` on this
-  release's RTL and each was killed by its test. Every row that ran is caught by its test except M030, a
+  release's RTL, 27 killed and M030 waived. Every row that ran is caught by its test except M030, a
   push of a window onto the grant scheduler's active list that only saves
   one or two cycles, which is waived with its reason in
   `dv/mutants/waivers.tsv`. The ing rows M033 and M034 are killed by `ing_basic`. M035
