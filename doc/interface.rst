@@ -869,9 +869,9 @@ from the peer with ``echo_valid`` set and an ``echo_epoch`` equal to our
 every plane active now. The planes open toward the peer then become those
 active both in that cycle and in the one before. A plane that leaves the
 active planes closes toward every peer. Nothing is open after reset, and a
-peer that has never echoed our epoch gets no credit cell. This adds no wait after a reset, because a flow needs a
-grant before its first credit cell, and the grant's control cell carries the
-echo. After a plane comes back, the wait is one control cell round trip, at
+peer that has never echoed our epoch gets no credit cell. This adds no wait
+after a reset, because a flow needs a grant before its first credit cell,
+and the grant's control cell carries the echo. After a plane comes back, the wait is one control cell round trip, at
 most one ``REFRESH`` period and two plane latencies.
 
 For example, endpoint B sends credit packets to A on planes 0, 1 and 2 when
