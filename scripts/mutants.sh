@@ -45,8 +45,15 @@ run_row() {
   case "$result" in
     FAIL) echo "KILLED   $id $file:$line by $test" ;;
     PASS) echo "SURVIVED $id $file:$line $test" ;;
-    *) echo "NOTRUN   $id $file:$line $test ($result)" ;;
+    *)
+      echo "NOTRUN   $id $file:$line $test ($result)"
+      grep -A8 '^build of ' "$copy/mutant.log" | sed 's/^/         /'
+      ;;
   esac > "$out/$id.result"
+
+  # the log stays, the copy goes
+  mv "$copy/mutant.log" "$out/$id.log"
+  rm -rf "$copy"
 }
 export -f run_row
 export table out
@@ -55,7 +62,9 @@ mkdir -p "$out"
 ids=$(UNITS="$units" awk -F'\t' '
   BEGIN { n = split(ENVIRON["UNITS"], list, "\n"); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
   $1 ~ /^M[0-9]+$/ && (n == 0 || ($2 in keep)) { print $1 }' "$table")
-echo -n "$ids" | xargs -r -P "${JOBS:-$(nproc)}" -n 1 bash -c 'run_row "$1"' _
+# Four rows at once, each building with two jobs, keep the compilers of the
+# larger units within the memory of an eight-core machine.
+echo -n "$ids" | xargs -r -P "${JOBS:-4}" -n 1 bash -c 'run_row "$1"' _
 
 # At most two survivors may be waived, each with its reason in the waiver list
 waivers=dv/mutants/waivers.tsv
@@ -71,7 +80,7 @@ waived=0
 broken=0
 for id in $ids; do
   cat "$out/$id.result"
-  case "$(cut -d' ' -f1 "$out/$id.result")" in
+  case "$(head -1 "$out/$id.result" | cut -d' ' -f1)" in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
       if echo "$waived_ids" | grep -qx "$id"; then

@@ -44,6 +44,8 @@ build_one() {
       -f "$folder/test.f" -Mdir "$dir" -o sim > "$dir/build.log" 2>&1
   status=$?
   if [ "$status" -eq 0 ]; then
+    # only the binary is kept, because a full run of every build fills a small disk
+    find "$dir" -maxdepth 1 -type f ! -name sim ! -name build.log -delete
     touch "$dir/built"
   else
     # the reason goes to the output, because CI keeps no build folder
