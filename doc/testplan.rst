@@ -565,12 +565,14 @@ Traffic and throughput
      - ``top_ing_bad_packets``
    * - The endpoint count is lowered at a boundary with packets queued for
        the endpoint beyond it, which still sends with the credit it holds.
-       The flushed packets and the refused cells are counted, and then the
-       plane mask is narrowed with traffic running and nothing lost. The
-       removed endpoint's host stops taking packets, so its credit space
-       fills and it may reclaim idle credit. Its grants with resync are
-       therefore allowed, while the kept endpoints must send none and apply
-       no sync.
+       The flushed packets and the refused cells are counted. A packet
+       toward it whose last beat comes after the change never reaches its
+       VOQ and counts once in ``ING_DEST``, not per cell in ``ING_FLUSH``.
+       Then the plane mask is narrowed with traffic running and nothing
+       lost. The removed endpoint's host stops taking packets, so its credit
+       space fills and it may reclaim idle credit. Its grants with resync
+       are therefore allowed, while the kept endpoints must send none and
+       apply no sync.
      - ``top_changes``
    * - One GC and one BE VOQ toward one destination fill while its control
        cells are held, BE first, and then again with both GC and both BE

@@ -45,6 +45,7 @@ module tb_top_changes;
     for (int e = 0; e < TB_NUM_EP; e++) begin
       if (!KEPT[e]) continue;
       tb_top.h.model.free_mask[e][RSF_DROP_ING_FLUSH] = 1;
+      tb_top.h.model.free_mask[e][RSF_DROP_ING_DEST] = 1;
       tb_top.h.model.free_mask[e][RSF_DROP_RX_SRC_DISABLED] = 1;
     end
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_out = 1;
@@ -84,22 +85,34 @@ module tb_top_changes;
       tb_top.h.sb.error($sformatf("masked plane %0d carried %0d data cells", p,
                                   tb_top.h.plane[p].data_in_cells - cells_at[p]));
 
-    // Flushes and refused cells against what the planes and the hosts saw
+    // Flushes and refusals against what the planes and the hosts saw
     for (int e = 0; e < TB_NUM_EP; e++) begin
       int flushed_least;
       int flushed_most;
+      int dest_least;
+      int dest_most;
       int refused_least;
       int refused_most;
       if (!KEPT[e]) continue;
       flushed_least = 0;
       flushed_most = 0;
+      dest_least = 0;
+      dest_most = 0;
       for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
         automatic int flow = rsf_flow(e, REMOVED, c);
-        // ING_FLUSH counts cells
+        // A packet whose last beat comes after the count change never reaches its VOQ. The
+        // ingress check refuses it as ING_DEST, once per packet, and it adds nothing to ING_FLUSH.
         foreach (tb_top.h.model.pending[flow][i]) begin
           automatic rsf_packet packet = tb_top.h.model.pending[flow][i];
+          automatic bit before_change = packet.accept_time < count_boundary - EDGE_MARGIN;
+          if (packet.accept_time >= count_boundary - EDGE_MARGIN) dest_most++;
+          if (packet.accept_time >= count_boundary + EDGE_MARGIN) begin
+            dest_least++;
+            continue;
+          end
           flushed_most += packet.num_cells();
-          if (packet.pkt_no > tb_top.h.model.last_pkt[flow]) flushed_least += packet.num_cells();
+          if (before_change && packet.pkt_no > tb_top.h.model.last_pkt[flow])
+            flushed_least += packet.num_cells();
         end
       end
       // The removed endpoint keeps sending control cells until the end, and each is
@@ -113,12 +126,16 @@ module tb_top_changes;
         if (start >= count_boundary - EDGE_MARGIN) refused_most++;
       end
       tb_top.h.read_drops(e, counts);
-      $display("ep%0d: ING_FLUSH %0d (between %0d and %0d), RX_SRC_DISABLED %0d (between %0d and %0d)",
+      $display("ep%0d: ING_FLUSH %0d (%0d to %0d), ING_DEST %0d (%0d to %0d), RX_SRC_DISABLED %0d (%0d to %0d)",
                e, counts[RSF_DROP_ING_FLUSH], flushed_least, flushed_most,
+               counts[RSF_DROP_ING_DEST], dest_least, dest_most,
                counts[RSF_DROP_RX_SRC_DISABLED], refused_least, refused_most);
       if (counts[RSF_DROP_ING_FLUSH] < flushed_least || counts[RSF_DROP_ING_FLUSH] > flushed_most)
         tb_top.h.sb.error($sformatf("ep%0d: ING_FLUSH %0d outside %0d to %0d", e,
                                     counts[RSF_DROP_ING_FLUSH], flushed_least, flushed_most));
+      if (counts[RSF_DROP_ING_DEST] < dest_least || counts[RSF_DROP_ING_DEST] > dest_most)
+        tb_top.h.sb.error($sformatf("ep%0d: ING_DEST %0d outside %0d to %0d", e,
+                                    counts[RSF_DROP_ING_DEST], dest_least, dest_most));
       if (counts[RSF_DROP_RX_SRC_DISABLED] < refused_least ||
           counts[RSF_DROP_RX_SRC_DISABLED] > refused_most)
         tb_top.h.sb.error($sformatf("ep%0d: RX_SRC_DISABLED %0d outside %0d to %0d", e,
