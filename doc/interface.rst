@@ -1003,7 +1003,9 @@ A destination whose peer is lost, or which is at or above the active endpoint
 count, has its queued packets flushed. For a lost peer only credit packets are
 flushed, and a credit packet for it whose first beat arrives while the peer is
 lost is dropped at ``tlast`` without holding ``tready``. For a destination
-removed by a smaller ``EP_COUNT``, every queued packet is flushed. A packet
+removed by a smaller ``EP_COUNT``, every queued packet is flushed, and a
+packet to it whose last beat comes after the change is dropped as ``ING_DEST``
+and adds nothing to ``ING_FLUSH``. A packet
 that has already been started toward the fabric (its credit go is given, or
 its first cell is sent) always finishes, and the flush takes the packets
 behind it. A flush takes whole packets: a packet whose flush has begun is
