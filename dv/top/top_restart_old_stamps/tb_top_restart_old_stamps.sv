@@ -64,6 +64,16 @@ module tb_top_restart_old_stamps;
   int plane_cells;
   int early_cells;
 
+  // Cells the source puts on plane 2 toward the destination once it is back. Stamps of credit
+  // cells stay in in_plane until the destination receives them.
+  int tx_beat;
+  bit [63:0] tx_hdr;
+  int in_plane[$];
+  longint plane_sent_at;
+  int held_ctrl;
+  int overtakes;
+  longint overtaken_at;
+
   function automatic void received(int plane, longint now);
     rsf_hdr_t h = rsf_decode_hdr(rx_hdr[plane]);
     if (h.src != SOURCE || (h.kind != RSF_KIND_CREDIT && h.kind != RSF_KIND_CTRL)) return;
@@ -73,12 +83,26 @@ module tb_top_restart_old_stamps;
           !rx_payload[plane][RSF_CTL_CLOSE] && rx_payload[plane][RSF_CTL_TXMASK_LO+PLANE])
         wide_at = now;
       if (plane != PLANE && h.kind == RSF_KIND_CREDIT && data_at < 0) data_at = now;
+
+      // a later credit cell passes one still in plane 2 while only the old stamp is known there
+      if (plane != PLANE && h.kind == RSF_KIND_CREDIT && wide_at >= 0 && first_at < 0 &&
+          in_plane.size() != 0 && stamp_after(h.stamp, in_plane[0])) begin
+        if (overtaken_at < 0) overtaken_at = now;
+        overtakes++;
+      end
+
       if (plane == PLANE && first_at < 0) begin
         first_at = now;
         first_stamp = h.stamp;
         first_kind = h.kind;
       end
-      if (plane == PLANE && h.kind == RSF_KIND_CREDIT) plane_cells++;
+      if (plane == PLANE && h.kind == RSF_KIND_CREDIT) begin
+        plane_cells++;
+        if (in_plane.size() == 0 || in_plane[0] != h.stamp)
+          tb_top.h.sb.error($sformatf("ep%0d received a credit cell stamped %06x on plane %0d that ep%0d was not seen to send there",
+                                      DEST, h.stamp, PLANE, SOURCE));
+        else void'(in_plane.pop_front());
+      end
     end else if (plane == PLANE) early_cells++;
 
     newest_stamp[plane] = h.stamp;
@@ -101,6 +125,32 @@ module tb_top_restart_old_stamps;
       end
     end
   end
+
+  // Headers leaving the source on plane 2
+  // Its control cells to the destination are dropped in the plane until its first credit cell
+  // there has left. The join then completes through the echo on the fast planes, and the first
+  // cell of the new life that reaches the destination on plane 2 is a credit cell.
+  always @(posedge tb_top.h.clk) begin
+    if (tb_top.h.pl_tx_valid[SOURCE][PLANE] !== 1'b1) tx_beat = 0;
+    else begin
+      if (tx_beat < RSF_HDR_BEATS)
+        tx_hdr[32*(1-tx_beat)+:32] = tb_top.h.pl_tx_data[SOURCE][RSF_LINK_W*PLANE+:RSF_LINK_W];
+      tx_beat++;
+      if (tx_beat == RSF_HDR_BEATS && returned) sent(rsf_decode_hdr(tx_hdr), tb_top.h.cycle);
+      if (tx_beat == RSF_CELL_BEATS) tx_beat = 0;
+    end
+  end
+
+  function automatic void sent(rsf_hdr_t h, longint now);
+    if (h.dst != DEST) return;
+    if (h.kind == RSF_KIND_CTRL && tb_top.h.plane[PLANE].ctrl_hold[SOURCE][DEST]) held_ctrl++;
+    if (h.kind != RSF_KIND_CREDIT) return;
+    if (plane_sent_at < 0) begin
+      plane_sent_at = now;
+      tb_top.h.plane[PLANE].resume_ctrl(SOURCE, DEST, 0, now);
+    end
+    in_plane.push_back(h.stamp);
+  endfunction
 
   // a is sent after b under the half-range rule
   function automatic bit stamp_after(int a, int b);
@@ -206,6 +256,12 @@ module tb_top_restart_old_stamps;
     data_at = -1;
     first_at = -1;
     plane_cells = 0;
+    in_plane.delete();
+    plane_sent_at = -1;
+    held_ctrl = 0;
+    overtakes = 0;
+    overtaken_at = -1;
+    tb_top.h.plane[PLANE].ctrl_hold[SOURCE][DEST] = 1;
     returned = 1;
     tb_top.h.plane[PLANE].revive_link(SOURCE);
 
@@ -218,6 +274,7 @@ module tb_top_restart_old_stamps;
     tb_top.h.wait_planes(SOURCE, ALL_PLANES, UP_LIMIT);
     tb_top.h.write_reg(SOURCE, RSF_REG_INT_STATUS, '1);
     tb_top.h.wait_cycles(AFTER_RETURN);
+    tb_top.h.plane[PLANE].resume_ctrl(SOURCE, DEST, 0, tb_top.h.cycle);
     check_no_down(SOURCE, "after plane 2 came back");
     check_no_down(DEST, "during the round");
     plane_state(DEST, up);
@@ -242,16 +299,16 @@ module tb_top_restart_old_stamps;
     total_packets += packets;
     total_lost += lost;
 
-    // Cycles in which the destination had the wider mask, new data above a cell on plane 2, and
-    // only the old stamp from plane 2
-    exposed = wide_at < 0 || data_at < 0 || first_at < 0 ? 0 :
-        first_at - (wide_at > data_at ? wide_at : data_at);
-    if (exposed < 0) exposed = 0;
+    // Cycles from the first credit cell that passed one still in plane 2, with the wider mask
+    // known and only the old stamp from plane 2, to the first new cell there
+    exposed = overtaken_at < 0 || first_at < 0 ? 0 : first_at - overtaken_at;
     if (exposed > 0) exposed_rounds++;
     $display("round %0d: ep%0d newest stamp from ep%0d on plane %0d was %06x from the old life, first new cell (kind %0d) arrived at cycle %0d stamped %06x",
              round, DEST, SOURCE, PLANE, old_stamp, first_kind, first_at, first_stamp);
-    $display("round %0d: wider tx_mask arrived on another plane at cycle %0d, first new data at %0d, %0d cycles exposed, %0d credit cells on plane %0d",
-             round, wide_at, data_at, exposed, plane_cells, PLANE);
+    $display("round %0d: wider tx_mask arrived on another plane at cycle %0d, first new data at %0d, first credit cell sent on plane %0d at %0d, %0d control cells held there before it",
+             round, wide_at, data_at, PLANE, plane_sent_at, held_ctrl);
+    $display("round %0d: %0d credit cells passed one in plane %0d, %0d cycles exposed, %0d credit cells on plane %0d",
+             round, overtakes, PLANE, exposed, plane_cells, PLANE);
     $display("round %0d: %0d packets of the new life, %0d delivered, %0d lost, %0d lost in a dead plane, ROB_WINDOW +%0d, RSM_GAP +%0d",
              round, packets, delivered, lost, plane_lost, window_end - window_base,
              gap_end - gap_base);
@@ -298,7 +355,7 @@ module tb_top_restart_old_stamps;
     $display("%0d rounds, %0d exposed, %0d packets of new lives, %0d lost", ROUNDS, exposed_rounds,
              total_packets, total_lost);
     if (exposed_rounds < ROUNDS / 2)
-      tb_top.h.sb.error($sformatf("only %0d of %0d rounds had new data waiting on plane %0d with the wider tx_mask known and only the old stamp from the plane",
+      tb_top.h.sb.error($sformatf("only %0d of %0d rounds had a credit cell pass one waiting on plane %0d with the wider tx_mask known and only the old stamp from the plane",
                                   exposed_rounds, ROUNDS, PLANE));
 
     loading = 0;
