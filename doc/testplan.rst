@@ -622,13 +622,17 @@ Planes
        rate. After 16,000 cycles the link from plane 2 to endpoint 1 fails,
        endpoint 1 takes the plane down and is reset, and it syncs again on
        the other three planes. Its load then stops, and the link comes back
-       with plane 2 at 190 to 200 cycles. Full load resumes once the wider
-       ``tx_mask`` has reached endpoint 0 on a fast plane, so new data waits
-       on plane 2 while endpoint 0 still holds a plane 2 stamp from the old
-       life. That stamp must read as after the first new cell on the plane
-       in each of eight rounds, and at least four rounds must have new data
-       waiting on plane 2 with the wider mask known. Every packet endpoint 1
-       takes in after its release is delivered, and endpoint 0 counts no
+       with plane 2 at 190 to 200 cycles. Plane 2 drops the control cells of
+       endpoint 1 to endpoint 0 until the first credit cell of endpoint 1 has
+       entered it, so the join completes through the echo on the fast planes
+       and the first new cell on plane 2 is a credit cell. Full load resumes
+       once the wider ``tx_mask`` has reached endpoint 0 on a fast plane. The
+       plane 2 stamp that endpoint 0 holds from the old life must read as
+       after the first new cell on the plane in each of eight rounds. In at
+       least four rounds a credit cell on a fast plane, stamped after one
+       still in plane 2, must reach endpoint 0 while the wider mask is known
+       and no new cell has come out of plane 2. Every packet endpoint 1 takes
+       in after its release is delivered, and endpoint 0 counts no
        ``ROB_WINDOW`` or ``RSM_GAP`` drop once the plane is back.
      - ``top_restart_old_stamps``
    * - With the same plane latencies and two endpoints, endpoint 1 sends
