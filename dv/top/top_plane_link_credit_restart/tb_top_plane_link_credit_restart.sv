@@ -10,6 +10,24 @@ module tb_top_plane_link_credit_restart;
   localparam int DOWN_PERIODS = 6;
   localparam int BURST_GAP = 8;
   localparam int PERIOD_SLACK = 40;
+  localparam int DOWN_SLACK = 2;
+
+  // Last cycle each endpoint saw a beat on the plane and last cycle its link credit count was not
+  // zero. The plane can go down KA_TIMEOUT cycles after the earlier of the two, and that can be
+  // before the kill when the input was already idle.
+  bit watching;
+  longint last_rx[TB_NUM_EP];
+  longint last_credit[TB_NUM_EP];
+
+  task automatic watch_plane();
+    while (watching) begin
+      @(posedge tb_top.h.clk);
+      for (int e = 0; e < TB_NUM_EP; e++) begin
+        if (tb_top.h.pl_rx_valid[e][PLANE] === 1'b1) last_rx[e] = tb_top.h.cycle;
+        if (tb_top.h.plane[PLANE].in_credit[e] != 0) last_credit[e] = tb_top.h.cycle;
+      end
+    end
+  endtask
 
   // A burst is a run of credit pulses no more than BURST_GAP cycles apart
   function automatic void bursts(input longint times[$], input longint first, input longint last,
@@ -42,8 +60,10 @@ module tb_top_plane_link_credit_restart;
     ka_timeout = tb_top.h.cfg.ka_timeout;
     tb_top.h.bring_up();
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_INT_STATUS, '1);
+    watching = 1;
     fork
       tb_top.h.keep_loaded(16'hF, 6, 4'hF);
+      watch_plane();
     join_none
     tb_top.h.wait_cycles(3_000);
 
@@ -96,15 +116,19 @@ module tb_top_plane_link_credit_restart;
     $display("plane %0d down on every endpoint by cycle %0d", PLANE, down_seen);
     while (tb_top.h.cycle < kill_time + DOWN_PERIODS * ka_timeout) tb_top.h.wait_cycles(1);
     revive_time = tb_top.h.cycle;
+    watching = 0;
 
     // Two pulses each time the input has been silent for KA_TIMEOUT, and none before the plane went down
     for (int e = 0; e < TB_NUM_EP; e++) begin
       longint starts[$];
       int sizes[$];
       automatic string seen = "";
+      automatic longint silent_from = last_rx[e] < last_credit[e] ? last_rx[e] : last_credit[e];
       bursts(tb_top.h.plane[PLANE].rx_credit_times[e], kill_time + 64, revive_time, starts, sizes);
       foreach (starts[i]) seen = {seen, $sformatf(" %0d(%0d)", starts[i] - kill_time, sizes[i])};
       $display("ep%0d: credit bursts on plane %0d at cycles after the kill (pulses):%s", e, PLANE, seen);
+      $display("ep%0d: last beat received %0d and last link credit held %0d cycles after the kill", e,
+               last_rx[e] - kill_time, last_credit[e] - kill_time);
       if (starts.size() < DOWN_PERIODS - 2 || starts.size() > DOWN_PERIODS)
         tb_top.h.sb.error($sformatf("ep%0d: %0d credit advertisements in %0d cycles down, KA_TIMEOUT %0d",
                                     e, starts.size(), revive_time - kill_time, ka_timeout));
@@ -118,9 +142,10 @@ module tb_top_plane_link_credit_restart;
           tb_top.h.sb.error($sformatf("ep%0d: advertisement %0d has %0d pulses, at cycles%s after the kill",
                                       e, i, sizes[i], cycles));
         end
-        if (starts[i] < kill_time + ka_timeout - PERIOD_SLACK)
-          tb_top.h.sb.error($sformatf("ep%0d: credit pulses %0d cycles after the kill, before the plane can be down",
-                                      e, starts[i] - kill_time));
+        if (starts[i] < silent_from + ka_timeout - DOWN_SLACK)
+          tb_top.h.sb.error($sformatf(
+                            "ep%0d: credit pulses %0d cycles after the kill, before the plane can be down (input and link credit idle from %0d)",
+                            e, starts[i] - kill_time, silent_from - kill_time));
         if (i > 0 && (starts[i] - starts[i-1] < ka_timeout ||
                       starts[i] - starts[i-1] > ka_timeout + PERIOD_SLACK))
           tb_top.h.sb.error($sformatf("ep%0d: advertisements %0d cycles apart, KA_TIMEOUT %0d", e,
