@@ -12,7 +12,9 @@ module tb_top_plane_oneway_sched_keepalive;
   localparam int MIN_CELLS = 1_000;
 
   // A slot is chosen in the cycle before it starts, and beat 0 goes out four cycles after the start.
-  // The margin covers where the design counts the silence and the last keepalive from.
+  // The margin covers where the design counts the silence and the last keepalive from. The silence
+  // is judged at the margin before the choice, but the keepalive is taken as of the cell start,
+  // because a keepalive that went in a slot after that point has already served the due one.
   localparam int CHOICE_LEAD = 5;
   localparam int MARGIN = 40;
   localparam int HISTORY = 64;
@@ -24,7 +26,6 @@ module tb_top_plane_oneway_sched_keepalive;
   longint last_rx[TB_NUM_EP];
   longint last_ka[TB_NUM_EP];
   longint rx_history[TB_NUM_EP][HISTORY];
-  longint ka_history[TB_NUM_EP][HISTORY];
   longint longest_silence[TB_NUM_EP];
   longint keepalives[TB_NUM_EP];
   int overtaken[TB_NUM_EP];
@@ -41,7 +42,6 @@ module tb_top_plane_oneway_sched_keepalive;
           tx_beat[e] = (tx_beat[e] + 1) % RSF_CELL_BEATS;
         end
         rx_history[e][now%HISTORY] = last_rx[e];
-        ka_history[e][now%HISTORY] = last_ka[e];
       end
 
   // Beat 0 carries header bits 63:32, so the kind is in its bits 21:20
@@ -56,14 +56,13 @@ module tb_top_plane_oneway_sched_keepalive;
     end
     if (kind == RSF_KIND_SCHED) return;
     quiet = choice - rx_history[ep][choice%HISTORY] >= ka_period + MARGIN;
-    due = choice - ka_history[ep][choice%HISTORY] >= ka_period + MARGIN;
+    due = choice - last_ka[ep] >= ka_period + MARGIN;
     if (!quiet || !due) return;
     overtaken[ep]++;
     if (overtaken[ep] <= 3)
       tb_top.h.sb.error($sformatf(
                         "ep%0d: kind %0d cell on plane %0d in cycle %0d while its receiver had been quiet since %0d and its last keepalive left in %0d",
-                        ep, kind, PLANE, now, rx_history[ep][choice%HISTORY],
-                        ka_history[ep][choice%HISTORY]));
+                        ep, kind, PLANE, now, rx_history[ep][choice%HISTORY], last_ka[ep]));
   endfunction
 
   // Keeps about BACKLOG_CELLS scheduled cells ahead of the calendar, below the VOQ cap, and credit
@@ -111,10 +110,7 @@ module tb_top_plane_oneway_sched_keepalive;
     for (int e = 0; e < TB_NUM_EP; e++) begin
       last_rx[e] = tb_top.h.cycle;
       last_ka[e] = tb_top.h.cycle;
-      for (int i = 0; i < HISTORY; i++) begin
-        rx_history[e][i] = tb_top.h.cycle;
-        ka_history[e][i] = tb_top.h.cycle;
-      end
+      for (int i = 0; i < HISTORY; i++) rx_history[e][i] = tb_top.h.cycle;
     end
     watching = 1;
     stop = tb_top.h.cycle + TRAFFIC_CYCLES;
