@@ -191,24 +191,18 @@ there without failing it.
   wide (0 to 364 at ep0 of `top_sched_stamp_wrap`, seed 176), so the check
   catches little there. It also takes a cell to be judged less than 72
   cycles after its last beat, which the specification does not state.
-- `top_plane_oneway_sched_keepalive` sees a credit cell sent on a plane whose
-  receiver was quiet while an urgent keepalive was owed (seed 144). It failed
-  so on an earlier release, passed on the previous one and fails again on
-  this release's RTL. The case is not traced.
-- Three more top tests that passed on the previous release fail on this
-  release's RTL, and two are not traced. `top_restart_old_stamps` delivers
+- Two more top tests that passed on the previous release fail on this
+  release's RTL, and one is not traced. `top_restart_old_stamps` delivers
   every packet of the new life in all 8 rounds at seed 180, but new data
   waits on plane 2 with only the old stamp from it in just 2 of 8 rounds,
   under the test's own floor of rounds that reach the case (1 of 8 at
   seed 1, and it passes at seed 2). The plane join handshake now holds
   credit cells off plane 2 until the echo, which is the likely reason the
   case comes up less often. That was not checked.
-  `top_plane_link_credit_restart` sees credit pulses 983
-  cycles after the kill, before the plane can be down (seed 143).
   `top_changes` reads `ING_FLUSH` 542 at ep1 against the model's 645 to 738
   and a drop counter 3 of 5 against 0 (seed 138). Its earlier failure, the
   grants with resync that the removed endpoint sends, is what "Idle credit
-  reclaim" requires, and the test now allows them there. All three are in
+  reclaim" requires, and the test now allows them there. Both are in
   `dv/known_failures.list`.
 - The three timebase-step tests (`rob_late_double`, `top_sched_late_count`,
   `top_sched_stamp_wrap`) lost scheduled packets because their hosts offered
