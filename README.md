@@ -191,14 +191,6 @@ there without failing it.
   wide (0 to 364 at ep0 of `top_sched_stamp_wrap`, seed 176), so the check
   catches little there. It also takes a cell to be judged less than 72
   cycles after its last beat, which the specification does not state.
-- `top_plane_oneway_sched_keepalive` sees a credit cell sent on a plane whose
-  receiver was quiet while an urgent keepalive was owed (seed 144). It failed
-  so on an earlier release, passed on the previous one and fails again on
-  this release's RTL. The case is not traced.
-- One more top test that passed on the previous release fails on this
-  release's RTL. `top_plane_link_credit_restart` sees credit pulses 983
-  cycles after the kill, before the plane can be down (seed 143), which is
-  not traced. It is in `dv/known_failures.list`.
 - The three timebase-step tests (`rob_late_double`, `top_sched_late_count`,
   `top_sched_stamp_wrap`) lost scheduled packets because their hosts offered
   more than the calendar carries. A VOQ named in the same slot on every plane
