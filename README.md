@@ -146,23 +146,49 @@ there without failing it.
 - Recovery of the full rate after a plane or link loss is marginal, after
   two attempts. On this release's RTL `top_plane_kill` reads 5,375 cycles,
   `top_link_kill` 4,992 and `top_sched_plane_loss` 15,935 against 4,096
-  (`make test` seeds, one build, single runs). The previous release read
-  5,183, 5,696 and 5,567 in its final `make test` run, and the figures move
-  by thousands of cycles with the traffic alone. The jump of
-  `top_sched_plane_loss` is not traced. A trace of one run of each test on
-  the previous release's RTL showed where the time goes: about 1,030
-  cycles until the keepalive timeout takes the plane down, 1,000 to 1,500
-  cycles of backlog drain and credit return after that, and for a link kill
-  another 360 to 740 cycles before the peers see the new receive mask. No
-  flush step was made in those runs, so the flush walk hold costs nothing
-  there. Three planes carry about 4.8 Gb/s per endpoint on average, but
-  over 1,024-cycle windows the slowest endpoint falls below 4 Gb/s without a
-  kill (`top_throughput`, 64 of 360 windows on this RTL), because
-  reassembly delivers whole packets and one 1,500-byte packet is 0.75 Gb/s
-  of such a window. The tests judge recovery over 1,024-cycle windows held
-  for 2,048 cycles and print the figure over 2,048-cycle windows for
-  comparison (4,031 cycles for `top_plane_kill`). All three tests are
-  listed in `dv/known_failures.list`.
+  (`make test` seeds, one build, single runs). At seeds 1 and 2 they read
+  8,575 and 8,319, 3,072 and 3,072, and 6,015 and 3,839. The previous
+  release's RTL with its own testbench reads 6,399 for
+  `top_sched_plane_loss` at seed 139 and 5,055 and 6,015 at seeds 1 and 2,
+  so its jump at seed 139 is the traffic and not a slower recovery. A trace
+  of that run shows the plane down at every endpoint 1,027 to 1,038 cycles
+  after the kill, the new masks at every peer within 680 cycles after that and
+  every endpoint back at 4 Gb/s over 1,024-cycle windows about 3,000
+  cycles after the kill. The figure
+  comes from later windows, the last of them at ep2 (the scheduled flow's
+  sink) 14,000 to 15,500 cycles after the kill, in which the slowest
+  endpoint delivers 2.9 to 3.9 Gb/s on three healthy planes.
+
+  Traces of `top_plane_kill` (seed 113) and `top_link_kill` (seed 130) on
+  this RTL give the rest of the time. After a plane kill the planes go down
+  886 to 1,031 cycles later, and the windows stop at their first cell lost
+  in the plane until then, because the loss rule still waits for a plane
+  that is up here. Once it is down every gap is skipped at the first
+  question, and the window drain then fills the reassembly queue for about
+  500 cycles. The packets that lost a cell (1 to 5 per endpoint) are
+  dropped whole, and an endpoint stays below 4 Gb/s over 1,024-cycle
+  windows for another 1,200 to 2,700 cycles. For a link kill ep2 takes
+  the plane down 1,030 cycles after the kill, and the peers see its new
+  receive mask 461, 595 and 840 cycles later. Each cell sent toward ep2 on
+  the dead link until then costs its packet, so ep2 delivers nearly nothing
+  from about 500 to 2,400 cycles after the kill. Under full load every
+  endpoint sends about one control cell per 128 cycles, because the cell is
+  offered on one plane of its rotation and waits out seven data slots of
+  that plane. So three peers get the new mask one after another, and
+  grants come back at the same pace. Counting the data slots of every
+  plane toward the wait, tried on a scratch build, did not make the figures
+  better (8,511, 4,864 and 10,111 at the `make test` seeds, and mostly
+  worse at seeds 1 and 2). Neither did a `KA_TIMEOUT` of 512 cycles, which
+  reads 2,047, 4,928 and 6,911 at the `make test` seeds but 17,919 and
+  10,815 for `top_plane_kill` at seeds 1 and 2. Three planes carry about 4.8 Gb/s per endpoint
+  on average, but over 1,024-cycle windows the slowest endpoint falls
+  below 4 Gb/s without a kill
+  (`top_throughput`, 64 of 360 windows on this RTL), because reassembly
+  delivers whole packets and one 1,500-byte packet is 0.75 Gb/s of such a
+  window. The tests judge recovery over 1,024-cycle windows held for 2,048
+  cycles and print the figure over 2,048-cycle windows for comparison
+  (4,031 cycles for `top_plane_kill`). All three tests are listed in
+  `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
