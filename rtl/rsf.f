@@ -25,6 +25,7 @@ rtl/crd/rsf_crd.v
 rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v
 rtl/crd/rsf_crd_dst_arb.v
+rtl/crd/rsf_crd_dst_out.v
 rtl/crd/rsf_crd_dst_word.v
 rtl/crd/rsf_crd_grant.v
 rtl/crd/rsf_crd_lanes.v

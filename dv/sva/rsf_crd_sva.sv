@@ -8,7 +8,9 @@ module rsf_crd_sva #(
     parameter int WIN_W   = 6,
     parameter int EP_W    = 4,
     parameter int VOQ_W   = 6,
-    parameter int WORD_W  = 88,
+    parameter int WIN_BITS = 89,
+    parameter int CLASSES = 4,
+    parameter int WORD_W  = CLASSES * WIN_BITS,
     parameter int RAM_W   = 56,
     parameter int GO_LAT  = 4
 ) (
@@ -42,11 +44,14 @@ module rsf_crd_sva #(
     input logic [ RES_W-1:0] reserved,
     input logic              sync_busy,
     input logic              s3_write,
-    input logic [ WIN_W-1:0] s3_idx,
+    input logic [  EP_W-1:0] s3_idx,
     input logic [WORD_W-1:0] s3_word,
     input logic              s1_check,
     input logic [       1:0] ram_double,
-    input logic [ RAM_W-1:0] grant_mem [NUM_WIN],
+    input logic [ RAM_W-1:0] grant_mem0 [NUM_WIN/CLASSES],
+    input logic [ RAM_W-1:0] grant_mem1 [NUM_WIN/CLASSES],
+    input logic [ RAM_W-1:0] grant_mem2 [NUM_WIN/CLASSES],
+    input logic [ RAM_W-1:0] grant_mem3 [NUM_WIN/CLASSES],
 
     // queues that have no backpressure
     input logic ing_overflow,
@@ -68,17 +73,26 @@ module rsf_crd_sva #(
 
   assign space = CreditCells - int'(csr_sched_part);
 
-  // Window words as the next read will see them: the RAM, or the word being
-  // written this cycle.
+  // Window words as the next read will see them: the RAM, or the peer word
+  // being written this cycle. The grant part of class c is in grant_mem<c>.
+  function automatic logic [RAM_W-1:0] grant_part(int w);
+    case (w % CLASSES)
+      0: return grant_mem0[w/CLASSES];
+      1: return grant_mem1[w/CLASSES];
+      2: return grant_mem2[w/CLASSES];
+      default: return grant_mem3[w/CLASSES];
+    endcase
+  endfunction
+
   always_comb begin
     held_sum = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
-      if (s3_write && s3_idx == WIN_W'(w)) begin
-        word_limit[w] = s3_word[0+:SEQ_W];
-        word_freed[w] = s3_word[SEQ_W+:SEQ_W];
+      if (s3_write && s3_idx == EP_W'(w / CLASSES)) begin
+        word_limit[w] = s3_word[(w%CLASSES)*WIN_BITS+:SEQ_W];
+        word_freed[w] = s3_word[(w%CLASSES)*WIN_BITS+SEQ_W+:SEQ_W];
       end else begin
-        word_limit[w] = grant_mem[w][0+:SEQ_W];
-        word_freed[w] = grant_mem[w][SEQ_W+:SEQ_W];
+        word_limit[w] = grant_part(w)[0+:SEQ_W];
+        word_freed[w] = grant_part(w)[SEQ_W+:SEQ_W];
       end
       held_sum += int'(SEQ_W'(word_limit[w] - word_freed[w]));
     end
@@ -93,16 +107,19 @@ module rsf_crd_sva #(
   end
 
   // Every write of a synced window keeps limit - freed within the window.
-  a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s3_write && s3_word[27]) |-> (SEQ_W'(s3_word[0+:SEQ_W] - s3_word[SEQ_W+:SEQ_W]) <= SEQ_W'(Window)))
-  else
-    $error(
-        "rsf_crd window %0d written with limit %0d freed %0d",
-        s3_idx,
-        s3_word[0+:SEQ_W],
-        s3_word[SEQ_W+:SEQ_W]
-    );
+  for (genvar c = 0; c < CLASSES; c++) begin : g_bound
+    a_window_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (s3_write && s3_word[c*WIN_BITS+27]) |->
+        (SEQ_W'(s3_word[c*WIN_BITS+:SEQ_W] - s3_word[c*WIN_BITS+SEQ_W+:SEQ_W]) <= SEQ_W'(Window)))
+    else
+      $error(
+          "rsf_crd window %0d written with limit %0d freed %0d",
+          s3_idx * CLASSES + c,
+          s3_word[c*WIN_BITS+:SEQ_W],
+          s3_word[c*WIN_BITS+SEQ_W+:SEQ_W]
+      );
+  end
 
   // The scan after reset writes its last words three cycles after it ends.
   // The scan after a disable drops every window's reservation in s2 like any
@@ -244,7 +261,10 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .s3_word           (u_dst.s3_word),
     .s1_check          (u_dst.u_table.check),
     .ram_double        (u_dst.ram_double),
-    .grant_mem         (u_dst.u_table.u_low.mem_q),
+    .grant_mem0        (u_dst.u_table.u_low.mem_q),
+    .grant_mem1        (u_dst.u_table.g_high[2].u_high.mem_q),
+    .grant_mem2        (u_dst.u_table.g_high[4].u_high.mem_q),
+    .grant_mem3        (u_dst.u_table.g_high[6].u_high.mem_q),
     .ing_overflow      (ing_overflow),
     .rx_overflow       (rx_overflow),
     .free_overflow     (free_overflow),

@@ -1,8 +1,10 @@
 // Request arbiter of the destination pipeline. Scans and frees come first,
-// then sync retries, peer unsyncs, request lanes, the reclaim scan,
-// scheduler visits and the refresh. Frees wait in a short queue because rob
-// does not wait, and windows that wait for the single outstanding sync are
-// marked here and retried one at a time.
+// then sync retries, peer unsyncs, control cells, the reclaim scan,
+// scheduler visits and the refresh. A control cell takes one slot for all
+// its request lanes. Frees wait in a short queue because rob does not wait,
+// and windows that wait for the single outstanding sync are marked here and
+// retried one at a time. Requests that can change what rob sees of a window
+// wait while the window update queue has no room for them.
 module rsf_crd_dst_arb (
     clk,
     rst_n,
@@ -26,10 +28,11 @@ module rsf_crd_dst_arb (
     pick_cont,
     pick_take,
     sync_busy,
+    upd_room,
     refresh_turn,
     refresh_idx,
     retry_mark,
-    retry_mark_win,
+    retry_mark_peer,
     retry_seen,
     scan_active,
     scan_init,
@@ -57,8 +60,10 @@ module rsf_crd_dst_arb (
   localparam [2:0] OpClear = 3'd6;
   localparam [2:0] OpScan = 3'd7;
 
-  localparam integer ArgW = LaneW;
-  localparam integer ReqStageW = 1 + 3 + RSF_WIN_W + ArgW;
+  // The payload holds the four lanes of a control cell, or the argument of
+  // any other request in its low bits.
+  localparam integer PayloadW = RSF_NUM_CLASSES * LaneW;
+  localparam integer ReqStageW = 1 + 3 + RSF_WIN_W + PayloadW;
 
   input wire clk;
   input wire rst_n;
@@ -82,10 +87,11 @@ module rsf_crd_dst_arb (
   input wire pick_cont;
   output wire pick_take;
   input wire sync_busy;
+  input wire upd_room;
   input wire refresh_turn;
   input wire [RSF_WIN_W-1:0] refresh_idx;
-  input wire retry_mark;
-  input wire [RSF_WIN_W-1:0] retry_mark_win;
+  input wire [RSF_NUM_CLASSES-1:0] retry_mark;
+  input wire [RSF_EP_W-1:0] retry_mark_peer;
   input wire retry_seen;
   output wire scan_active;
   output wire scan_init;
@@ -97,8 +103,9 @@ module rsf_crd_dst_arb (
   wire                                       unsync_active;
   wire [                      RSF_WIN_W-1:0] unsync_idx;
   wire                                       unsync_forget;
-  wire [                          LaneW-1:0] lane_sel;
-  wire [                    RSF_CLASS_W-1:0] lane_pick;
+  reg                                        lane_any;
+  wire                                       lane_ready;
+  wire                                       lane_go;
   wire [                      RSF_WIN_W+1:0] reclaim_q;
   reg  [                      RSF_WIN_W+1:0] reclaim_d;
   wire [                    RSF_NUM_WIN-1:0] needvisit_q;
@@ -112,7 +119,6 @@ module rsf_crd_dst_arb (
   wire                                       free_full;
   wire [                                2:0] free_count;
   wire                                       free_turn_q;
-  wire                                       lane_ready;
   wire                                       free_first;
   reg                                        take_scan;
   reg                                        take_free;
@@ -127,8 +133,14 @@ module rsf_crd_dst_arb (
   // Outputs of shared primitives we do not need here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                    RSF_NUM_WIN-1:0] retry_onehot;
+  wire                                       unused_lane_ready;
+  wire [                    RSF_CLASS_W-1:0] unused_lane_pick;
+  wire [                          LaneW-1:0] unused_lane_sel;
+  wire                                       unused_lane_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The feed gives only the scan and the unsyncs here, because this pipeline
+  // takes the lanes of a control cell together.
   rsf_crd_feed #(
       .LANE_W(LaneW)
   ) u_feed (
@@ -138,23 +150,36 @@ module rsf_crd_dst_arb (
       .clear        (clear),
       .unsync_mask  (unsync_mask),
       .forget_mask  (forget_mask),
-      .lane_valid   (lane_valid),
-      .lane_bits    (lane_bits),
+      .lane_valid   (1'b0),
+      .lane_bits    ({PayloadW{1'b0}}),
       .take_scan    (take_scan),
       .take_unsync  (take_unsync),
-      .take_lane    (take_lane),
+      .take_lane    (1'b0),
       .scan_active  (scan_active),
       .scan_init    (scan_init),
       .scan_idx     (scan_idx),
       .unsync_active(unsync_active),
       .unsync_idx   (unsync_idx),
       .unsync_forget(unsync_forget),
-      .lane_ready   (lane_ready),
-      .lane_pick    (lane_pick),
-      .lane_sel     (lane_sel),
-      .lane_done    (lane_done),
+      .lane_ready   (unused_lane_ready),
+      .lane_pick    (unused_lane_pick),
+      .lane_sel     (unused_lane_sel),
+      .lane_done    (unused_lane_done),
       .parity_err   (reg_err[0])
   );
+
+  // A cell whose lanes are all empty is released without a slot.
+  always @* begin : p_lane_any
+    integer k;
+    lane_any = 1'b0;
+    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+      lane_any = lane_any | lane_bits[k*LaneW+LaneW-1];
+    end
+  end
+
+  assign lane_ready = lane_valid && lane_any;
+  assign lane_go = lane_ready && upd_room;
+  assign lane_done = lane_valid && (!lane_any || take_lane);
 
   // reclaim scan: {active, every tier, index}
   always @* begin
@@ -224,7 +249,7 @@ module rsf_crd_dst_arb (
   );
 
   assign free_overflow = rob_free_valid && !clear && free_full;
-  assign free_first = !lane_ready || free_turn_q || (free_count >= 3'd3);
+  assign free_first = !lane_go || free_turn_q || (free_count >= 3'd3);
 
   rsf_preg #(
       .WIDTH(1)
@@ -232,50 +257,56 @@ module rsf_crd_dst_arb (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
-      .en   (lane_ready && !free_empty && (take_free || take_lane)),
+      .en   (lane_go && !free_empty && (take_free || take_lane)),
       .d    (take_lane),
       .q    (free_turn_q),
       .err  (reg_err[4])
   );
 
-  // arbiter
+  // Arbiter. A scan that waits for room in the update queue lets only frees
+  // pass, so the words of a disable are still unsynced in index order.
   always @* begin
-    take_scan = scan_active;
+    take_scan = scan_active && (scan_init || upd_room);
     take_free = !take_scan && !free_empty && free_first;
-    take_retry = !take_scan && !take_free && retry_ready;
-    take_unsync = !take_scan && !take_free && !take_retry && unsync_active;
-    take_lane = !take_scan && !take_free && !take_retry && !take_unsync && lane_ready;
-    take_reclaim = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
-                   reclaim_q[RSF_WIN_W+1];
-    take_visit   = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
-                   !take_reclaim && pick_valid;
+    take_retry = !scan_active && !take_free && retry_ready && upd_room;
+    take_unsync = !scan_active && !take_free && !take_retry && unsync_active && upd_room;
+    take_lane = !scan_active && !take_free && !take_retry && !take_unsync && lane_go;
+    take_reclaim = !scan_active && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   reclaim_q[RSF_WIN_W+1] && upd_room;
+    take_visit   = !scan_active && !take_free && !take_retry && !take_unsync && !take_lane &&
+                   !take_reclaim && pick_valid && upd_room;
     idle_slot = !take_scan && !take_free && !take_retry && !take_unsync && !take_lane &&
                    !take_reclaim && !take_visit;
     take_refresh = idle_slot && refresh_turn;
     if (take_scan) begin
-      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {ArgW{1'b0}}};
+      s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {PayloadW{1'b0}}};
     end else if (take_free) begin
       s0_d = {
         1'b1,
         OpFree,
         free_head[RSF_SEQ_W+RSF_EPOCH_W+:RSF_WIN_W],
-        {(ArgW - RSF_EPOCH_W - RSF_SEQ_W) {1'b0}},
+        {(PayloadW - RSF_EPOCH_W - RSF_SEQ_W) {1'b0}},
         free_head[RSF_SEQ_W+RSF_EPOCH_W-1:0]
       };
     end else if (take_retry) begin
-      s0_d = {1'b1, OpRetry, retry_idx, {ArgW{1'b0}}};
+      s0_d = {1'b1, OpRetry, retry_idx, {PayloadW{1'b0}}};
     end else if (take_unsync) begin
-      s0_d = {1'b1, OpUnsync, unsync_idx, {(ArgW - 1) {1'b0}}, unsync_forget};
+      s0_d = {1'b1, OpUnsync, unsync_idx, {(PayloadW - 1) {1'b0}}, unsync_forget};
     end else if (take_lane) begin
-      s0_d = {1'b1, OpLane, lane_peer, lane_pick, lane_sel};
+      s0_d = {1'b1, OpLane, lane_peer, {RSF_CLASS_W{1'b0}}, lane_bits};
     end else if (take_reclaim) begin
       s0_d = {
-        1'b1, OpScan, reclaim_q[RSF_WIN_W-1:0], {(ArgW - 2) {1'b0}}, reclaim_q[RSF_WIN_W], 1'b1
+        1'b1,
+        OpScan,
+        reclaim_q[RSF_WIN_W-1:0],
+        {(PayloadW - 2) {1'b0}},
+        reclaim_q[RSF_WIN_W],
+        1'b1
       };
     end else if (take_visit) begin
-      s0_d = {1'b1, OpVisit, pick_win, {(ArgW - 1) {1'b0}}, pick_cont};
+      s0_d = {1'b1, OpVisit, pick_win, {(PayloadW - 1) {1'b0}}, pick_cont};
     end else if (take_refresh) begin
-      s0_d = {1'b1, OpScan, refresh_idx, {ArgW{1'b0}}};
+      s0_d = {1'b1, OpScan, refresh_idx, {PayloadW{1'b0}}};
     end else begin
       s0_d = {ReqStageW{1'b0}};
     end
@@ -283,14 +314,18 @@ module rsf_crd_dst_arb (
 
   assign pick_take = take_visit;
 
-  // retry marks
-  always @* begin
+  // Retry marks. A control cell can park the syncs of up to four windows
+  // of its peer at once.
+  always @* begin : p_needvisit
+    integer k;
     needvisit_d = needvisit_q;
     if (take_retry) begin
       needvisit_d[retry_idx] = 1'b0;
     end
-    if (retry_mark) begin
-      needvisit_d[retry_mark_win] = 1'b1;
+    for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
+      if (retry_mark[k]) begin
+        needvisit_d[{retry_mark_peer, k[RSF_CLASS_W-1:0]}] = 1'b1;
+      end
     end
     if (clear) begin
       needvisit_d = {RSF_NUM_WIN{1'b0}};

@@ -1,7 +1,8 @@
-// Window word of the destination pipeline: its fields, the rules by which
+// One window of the destination peer word: its fields, the rules by which
 // the compute stage changes it, and what is sent from the written word. The
-// rules for request lanes are those of the interface specification, "Sync
-// epochs". A grant visit only applies what rsf_crd_grant decided.
+// pipeline has one copy per class. The rules for request lanes are those of
+// the interface specification, "Sync epochs", and a grant visit only applies
+// what rsf_crd_grant decided.
 module rsf_crd_dst_word (
     clk,
     rst_n,
@@ -30,6 +31,7 @@ module rsf_crd_dst_word (
     visit_ok,
     visit_done,
     grant_check,
+    sync_claim,
     sync_start,
     sync_seq,
     sync_epoch_rob,
@@ -124,6 +126,7 @@ module rsf_crd_dst_word (
   output wire visit_ok;
   output wire visit_done;
   output wire grant_check;
+  output wire sync_claim;
   output wire sync_start;
   output wire [RSF_SEQ_W-1:0] sync_seq;
   output wire [RSF_EPOCH_W-1:0] sync_epoch_rob;
@@ -443,6 +446,11 @@ module rsf_crd_dst_word (
   assign visit_done = s2_valid && (s2_op == OpVisit);
   assign retry_mark = s2_valid && need_retry;
   assign retry_seen = s2_valid && (s2_op == OpRetry);
+
+  // A request lane that would apply its sync now. Of the lanes of one
+  // control cell only the lowest such class may, because rob takes one sync
+  // at a time, and the others are parked.
+  assign sync_claim = s2_valid && lane_on && lane_sync_req && !defer;
 
   // sync or hand-back toward rob
   assign sync_start = s2_valid && (do_apply || do_drop);

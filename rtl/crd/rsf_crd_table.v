@@ -2,14 +2,16 @@
 // {valid, op, index, argument} is registered in s0 while its word is read,
 // the word is checked and registered in s1, and in s2 the newest of the
 // three words still on their way into the RAM replaces it when the index
-// matches. The new word is encoded and written in s3. A word wider than one
-// SECDED codeword is cut into parts of LOW_W bits, each in its own RAM, and
-// the RAMs share the address.
+// matches. The new word is encoded and written in s3. The word is made of
+// quarters of QUARTER_W bits, and a quarter wider than one SECDED codeword
+// is cut into parts of LOW_W bits. Every part has its own RAM, and the RAMs
+// share the address.
 module rsf_crd_table #(
     parameter integer IDX_W  = 6,
     parameter integer ARG_W  = 41,
     parameter integer WORD_W = 48,
     parameter integer LOW_W  = 48,
+    parameter integer QUARTER_W = WORD_W,
     parameter integer SIDE_W = 1
 ) (
     clk,
@@ -35,7 +37,8 @@ module rsf_crd_table #(
 );
 
   localparam integer Depth = 1 << IDX_W;
-  localparam integer Parts = (WORD_W + LOW_W - 1) / LOW_W;
+  localparam integer QuarterParts = (QUARTER_W + LOW_W - 1) / LOW_W;
+  localparam integer Parts = (WORD_W / QUARTER_W) * QuarterParts;
   localparam integer HistW = 1 + IDX_W + WORD_W;
   localparam integer ReqW = 1 + 3 + IDX_W + ARG_W;
 
@@ -174,12 +177,14 @@ module rsf_crd_table #(
 
   assign fixed_word[LOW_W-1:0] = low_fixed[LOW_W-1:0];
 
-  // parts above the first, the last one may be narrower
+  // parts above the first, the last of a quarter may be narrower
   genvar k;
   generate
     for (k = 1; k < Parts; k = k + 1) begin : g_high
-      localparam integer PartLo = k * LOW_W;
-      localparam integer PartW = (WORD_W - PartLo < LOW_W) ? WORD_W - PartLo : LOW_W;
+      localparam integer QuarterLo = (k / QuarterParts) * QUARTER_W;
+      localparam integer Offset = (k % QuarterParts) * LOW_W;
+      localparam integer PartLo = QuarterLo + Offset;
+      localparam integer PartW = (QUARTER_W - Offset < LOW_W) ? QUARTER_W - Offset : LOW_W;
 
       wire [ PartW+7:0] high_raw;
       wire [      63:0] high_fixed;

@@ -4,12 +4,15 @@ module tb_crd_all_windows;
 
   localparam int PEERS = 15;
   localparam int FLOWS = PEERS * RSF_NUM_CLASSES;
-  localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+  // destination request {valid, op, peer, class, payload}, the payload being four request lanes
+  localparam int DST_PAYLOAD_W = RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + 3 * RSF_SEQ_W);
+  localparam int DST_ARG_W = RSF_CLASS_W + DST_PAYLOAD_W;
+  localparam int DST_LANE = 1;
   // source request {valid, op, peer, class, payload}, the payload being four grant lanes
   localparam int SRC_PAYLOAD_W = RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + RSF_SEQ_W);
   localparam int SRC_ARG_W = RSF_CLASS_W + SRC_PAYLOAD_W;
   localparam int SRC_GRANT = 3;
-  localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
+  localparam int DST_VALID = DST_ARG_W + RSF_EP_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_EP_W + 3;
 
   logic clk = 1'b0;
@@ -28,9 +31,13 @@ module tb_crd_all_windows;
 
   // every table entry that reaches the compute stage, and every window update
   always @(negedge clk) begin
-    if (harness.dut.u_dst.s2_q[DST_VALID])
-      dst_seen[int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_WIN_W])] = 1;
-    // A grant pass works on all four flows of its peer.
+    // A control cell and a grant pass work on all four flows of their peer.
+    if (harness.dut.u_dst.s2_q[DST_VALID]) begin
+      if (int'(harness.dut.u_dst.s2_q[DST_VALID-1-:3]) == DST_LANE)
+        for (int c = 0; c < RSF_NUM_CLASSES; c++)
+          dst_seen[int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_EP_W])*RSF_NUM_CLASSES+c] = 1;
+      else dst_seen[int'(harness.dut.u_dst.s2_q[DST_PAYLOAD_W+:RSF_WIN_W])] = 1;
+    end
     if (harness.dut.u_src.s2_q[SRC_VALID]) begin
       if (int'(harness.dut.u_src.s2_q[SRC_VALID-1-:3]) == SRC_GRANT)
         for (int c = 0; c < RSF_NUM_CLASSES; c++)

@@ -2,14 +2,14 @@
 module tb_crd_ecc;
   import crd_tb_pkg::*;
 
-  // request stage layout of the two pipelines: {valid, op, index, argument}
-  localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
-  // A source entry is the word of a peer with its four flows, and the class
-  // heads the source argument.
+  // request stage layout of the two pipelines: {valid, op, peer, argument}
+  // An entry is the word of a peer with its four flows or windows, and the
+  // class heads the argument.
+  localparam int DST_ARG_W = RSF_CLASS_W + RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + 3 * RSF_SEQ_W);
   localparam int SRC_ARG_W = RSF_CLASS_W + RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + RSF_SEQ_W);
-  localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
+  localparam int DST_VALID = DST_ARG_W + RSF_EP_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_EP_W + 3;
-  localparam int DST_WORD_W = 89;
+  localparam int DST_WORD_W = 4 * 89;
   localparam int SRC_WORD_W = 4 * 55;
   localparam int LIMIT = 600;
 
@@ -25,7 +25,7 @@ module tb_crd_ecc;
   // in stage 1.
   function automatic bit dst_out(int w);
     return harness.dut.u_dst.s1_q[DST_VALID] &&
-           int'(harness.dut.u_dst.s1_q[DST_ARG_W+:RSF_WIN_W]) == w;
+           int'(harness.dut.u_dst.s1_q[DST_ARG_W+:RSF_EP_W]) == w / RSF_NUM_CLASSES;
   endfunction
 
   function automatic bit src_out(int v);
@@ -36,10 +36,11 @@ module tb_crd_ecc;
   // A word is flipped only while no request for it is in a pipeline, since a
   // write already on its way would cover the flip before anything reads it.
   function automatic bit dst_busy(int w);
-    return (harness.dut.u_dst.s0_q[DST_VALID] && int'(harness.dut.u_dst.s0_q[DST_ARG_W+:RSF_WIN_W]) == w) ||
+    int p = w / RSF_NUM_CLASSES;
+    return (harness.dut.u_dst.s0_q[DST_VALID] && int'(harness.dut.u_dst.s0_q[DST_ARG_W+:RSF_EP_W]) == p) ||
            dst_out(w) ||
-           (harness.dut.u_dst.s2_q[DST_VALID] && int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_WIN_W]) == w) ||
-           (harness.dut.u_dst.s3_q[DST_WORD_W+RSF_WIN_W] && int'(harness.dut.u_dst.s3_q[DST_WORD_W+:RSF_WIN_W]) == w);
+           (harness.dut.u_dst.s2_q[DST_VALID] && int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_EP_W]) == p) ||
+           (harness.dut.u_dst.s3_q[DST_WORD_W+RSF_EP_W] && int'(harness.dut.u_dst.s3_q[DST_WORD_W+:RSF_EP_W]) == p);
   endfunction
 
   function automatic bit src_busy(int v);

@@ -4,14 +4,14 @@ module tb_crd_same_window;
 
   localparam int BURSTS = 300;
 
-  // stage layouts: request {valid, op, index, argument}, written word {write, index, word}.
-  // A source entry is the word of a peer with its four flows, and the class
-  // heads the source argument.
-  localparam int DST_ARG_W = 2 + RSF_EPOCH_W + 3 * RSF_SEQ_W;
+  // stage layouts: request {valid, op, peer, argument}, written word {write, peer, word}.
+  // An entry is the word of a peer with its four flows or windows, and the
+  // class heads the argument.
+  localparam int DST_ARG_W = RSF_CLASS_W + RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + 3 * RSF_SEQ_W);
   localparam int SRC_ARG_W = RSF_CLASS_W + RSF_NUM_CLASSES * (2 + RSF_EPOCH_W + RSF_SEQ_W);
-  localparam int DST_VALID = DST_ARG_W + RSF_WIN_W + 3;
+  localparam int DST_VALID = DST_ARG_W + RSF_EP_W + 3;
   localparam int SRC_VALID = SRC_ARG_W + RSF_EP_W + 3;
-  localparam int DST_WORD_W = 89;
+  localparam int DST_WORD_W = 4 * 89;
   localparam int SRC_WORD_W = 4 * 55;
 
   // opcodes that must meet a write of the same entry still in flight
@@ -37,14 +37,14 @@ module tb_crd_same_window;
 
   // An entry at the compute stage that a write still in flight also names
   function automatic int dst_forward();
-    int idx = int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_WIN_W]);
+    int idx = int'(harness.dut.u_dst.s2_q[DST_ARG_W+:RSF_EP_W]);
     if (!harness.dut.u_dst.s2_q[DST_VALID]) return 0;
-    if (harness.dut.u_dst.s3_q[DST_WORD_W+RSF_WIN_W] &&
-        int'(harness.dut.u_dst.s3_q[DST_WORD_W+:RSF_WIN_W]) == idx) return 1;
-    if ((harness.dut.u_dst.u_table.w1_q[DST_WORD_W+RSF_WIN_W] &&
-         int'(harness.dut.u_dst.u_table.w1_q[DST_WORD_W+:RSF_WIN_W]) == idx) ||
-        (harness.dut.u_dst.u_table.w2_q[DST_WORD_W+RSF_WIN_W] &&
-         int'(harness.dut.u_dst.u_table.w2_q[DST_WORD_W+:RSF_WIN_W]) == idx)) return 2;
+    if (harness.dut.u_dst.s3_q[DST_WORD_W+RSF_EP_W] &&
+        int'(harness.dut.u_dst.s3_q[DST_WORD_W+:RSF_EP_W]) == idx) return 1;
+    if ((harness.dut.u_dst.u_table.w1_q[DST_WORD_W+RSF_EP_W] &&
+         int'(harness.dut.u_dst.u_table.w1_q[DST_WORD_W+:RSF_EP_W]) == idx) ||
+        (harness.dut.u_dst.u_table.w2_q[DST_WORD_W+RSF_EP_W] &&
+         int'(harness.dut.u_dst.u_table.w2_q[DST_WORD_W+:RSF_EP_W]) == idx)) return 2;
     return 0;
   endfunction
 

@@ -1,0 +1,2 @@
+-f dv/tb/unit/crd.f
+dv/unit/crd_dst_burst/tb_crd_dst_burst.sv
