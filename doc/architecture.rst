@@ -163,7 +163,9 @@ Window updates (rsf_crd to rsf_rob)
    ``limit``, reported ``next_seq`` or synced flag changed, it sends
    ``crd_win_upd_valid``, ``crd_win_upd_win``, ``crd_win_upd_limit``,
    ``crd_win_upd_src_next`` and ``crd_win_upd_synced``, at most one per
-   cycle and without backpressure. rsf_rob keeps its own copy of these
+   cycle, without backpressure and in the order of the writes. A control
+   cell that changes several windows sends their updates in consecutive
+   cycles (`Accesses per cycle`_). rsf_rob keeps its own copy of these
    fields. A copy that lags is safe, because a source can only use a new
    limit after the grant has crossed the fabric. A request that is answered
    with ``gnt_resync`` (window not synced, or ``next_seq`` ahead of
@@ -1607,9 +1609,9 @@ Credit unit
 -----------
 
 rsf_crd keeps the state of both roles in small tables, one word per peer on
-the source side (the flow words of its four classes) and one per window on
-the destination side, and serves each side with its own pipeline that handles
-one entry per cycle. Only a few
+each side (the flow words of its four classes on the source side, its four
+windows on the destination side), and serves each side with its own
+pipeline that handles one entry per cycle. Only a few
 bits per entry live in flops, where an arbiter or a hint output needs them for
 every entry at once: the eligible hint, the more-behind mark and the
 fresh-head bit of each VOQ, and for each window whether it sits in the
@@ -1622,10 +1624,12 @@ Tables
 ~~~~~~
 
 Every table is built from ``rsf_ram_2p`` blocks with a Hsiao SECDED check
-byte per word. The destination tables have 64 words. The source table has 16
-words, one per peer, and each of its four flow words sits in its own RAM with
-its own check byte, so the 16 x 4 x 55 bits are the same as one word per
-flow. The source lane table is split the same way into four RAMs of 16 lanes.
+byte per word. Both tables have 16 words, one per peer. Each of the four
+flow words of a source word sits in its own RAM with its own check byte, so
+the 16 x 4 x 55 bits are the same as one word per flow. A destination word
+holds four windows, and each window is kept in two RAMs of its own (grant
+and request part), so the destination side has eight RAMs of 16 words. Both
+lane tables are split the same way into four RAMs of 16 lanes.
 A pipeline reads on port A and writes on port B, and a lane table is written
 by its pipeline on port A and read by the message block on port B.
 We chose SECDED rather than parity because a word holds sequence numbers and
@@ -1660,8 +1664,9 @@ would miss the double-bit errors that have to raise ``fault``.
      - 17
      - valid, resync, epoch, ``limit``
 
-The two window tables share one address and are read and written together,
-so the destination pipeline sees one 88-bit word. The rob epoch is our own
+All eight destination RAMs share one address and are read and written
+together, so the destination pipeline sees one word of four 89-bit windows,
+class 0 lowest. The rob epoch is our own
 count of the syncs sent to rob for the window. It is what ``crd_sync_epoch``
 carries and what a free must match, and it is not the protocol epoch that the
 source chooses.
@@ -1702,15 +1707,14 @@ Pipeline
        and the window update to rob leaves from these flops.
 
 Both pipelines take their scans and the four steps of a peer unsync from one
-shared block, ``rsf_crd_feed``. The destination pipeline also takes the
-request lanes of the queued control cell from it, one per slot. The source
-arbiter takes all four grant lanes of the cell in one slot instead, because
-they all land in the same peer word. The request stages, the refresh counter
-and the table stage (read, SECDED check, word register, forwarding and
-write-back) are ``rsf_crd_table`` in both pipelines, with the window word
-split over two RAMs on the destination side and the peer word over four on
-the source side, and each lane table is built from ``rsf_crd_lanes``. Each
-pipeline has its own arbiter (``rsf_crd_src_arb``, ``rsf_crd_dst_arb``).
+shared block, ``rsf_crd_feed``. Both arbiters take all four lanes of a
+control cell in one slot, because they all land in the same peer word. The
+request stages, the refresh counter and the table stage (read, SECDED check,
+word register, forwarding and write-back) are ``rsf_crd_table`` in both
+pipelines, with the peer word split over four RAMs on the source side and
+eight on the destination side, and each lane table is built from
+``rsf_crd_lanes``. Each pipeline has its own arbiter (``rsf_crd_src_arb``,
+``rsf_crd_dst_arb``).
 
 On the source side the flow rules of s2 are ``rsf_crd_src_flow``, one copy
 per class working on its own quarter of the peer word. A control cell hits
@@ -1719,9 +1723,30 @@ the copy of its class, and the other three pass their quarters through
 unchanged. The go answer is taken from the copy of the go's class. Every
 write-back passes all four flows through ``rsf_crd_src_out``, which derives
 their eligible hints, more-behind marks, stuck marks and request lanes as a
-refresh would, and raises at most one trigger for the peer. On the destination side the
-window word's fields, the rules that change it and the window update and
-grant lane taken from the written word are in ``rsf_crd_dst_word``.
+refresh would, and raises at most one trigger for the peer.
+
+The destination side works the same way. The window rules of s2 are
+``rsf_crd_dst_word``, one copy per class on its own quarter. A control cell
+hits all four copies, each with its own request lane, and any other request
+hits only the copy of its class. The grant decision and the credit space
+work on the window of the request's class. Only one sync to rob can be open,
+so when several lanes of one cell would apply a sync, the lowest class
+applies it and the others park theirs for a retry, as they would behind an
+open sync.
+
+A pass of a control cell can change up to four windows, while rob takes one
+window update per cycle and the scheduler one push. ``rsf_crd_dst_out``
+therefore queues what leaves the written word. Window updates wait in an
+8-entry queue, one entry per written word, and leave one window per cycle,
+oldest first. With the queue empty the first window goes out straight from
+the write-back flops. The grant lane of a window is written to its lane table
+as the window's update leaves, and a sync to rob leaves in the same cycle as
+the update of its window, so a control cell never carries a limit that rob
+has not seen, and rob never sees a sync ahead of an older update. A window
+whose lane changed but whose ``limit``, ``next_seq`` and synced flag did not
+uses an entry too, but sends no update to rob. Pushes of a control cell set
+a flag per window and go to the scheduler in cycles that no visit or other
+push uses. Resync events are counted out one per cycle.
 
 The go charges the whole packet, so ``next_seq`` in the flow word is
 already the packet end while its cells are still being sent. The flow word
@@ -1789,8 +1814,9 @@ the checked comparators run their test vectors in the empty ones.
    * - Peer restart or loss
      - Unsync the window, four windows per peer. After a loss the window
        keeps its epoch, after a restart it forgets it.
-   * - Request lane
-     - Apply the rules of the interface specification, "Sync epochs"
+   * - Control cell
+     - Apply each valid request lane to its window by the rules of the
+       interface specification, "Sync epochs", all four in one slot
    * - Reclaim scan
      - Resync idle windows, one per cycle over all 64
    * - Scheduler visit
@@ -1803,11 +1829,45 @@ Accesses per cycle
 ~~~~~~~~~~~~~~~~~~
 
 The planes bring at most four cells per 18 cycles into the endpoint, control
-and data together. A control cell asks the destination pipeline for up to
-four request lanes, one slot each, and a data cell causes at most one free
-later on, so the destination table is asked for at most 16 requests per 18
-cycles, and scheduler visits, retries
-and scans use the cycles that are left.
+and data together. On the destination side a control cell costs one slot
+whatever the number of its request lanes, and a data cell causes at most one
+free later on. In the worst case the requests that cannot wait are:
+
+.. list-table:: Destination pipeline demand, worst case
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Request
+     - Rate
+     - Slots per cycle
+     - Window updates per cycle
+   * - Control cell
+     - 4 per 18 cycles (the planes carry nothing else)
+     - 0.22
+     - up to 0.89
+   * - Free
+     - 4 per 18 cycles (one per data cell)
+     - 0.22
+     - 0
+   * - Total
+     -
+     - 0.44
+     - 0.89
+
+The two rows cannot both be at their rate, because control and data cells
+share the planes, so the table is asked for at most 0.44 requests per cycle.
+Scheduler visits, sync retries, unsyncs and scans use the slots that are
+left. The tighter limit is the window update port, which a control cell with
+four changed windows keeps busy for four cycles. A request that can change
+what rob sees (control cell, visit, retry, unsync, reclaim or the scan after
+a disable) starts only while the update queue has room for it and for every
+such request already in s0 to s3. Control cells come before visits, so at
+the full rate they take up to 16 of every 18 update cycles and visits the
+rest. A waiting control cell waits at most for one queue entry to drain (up
+to four cycles) and for one free, so the control receive queue (4 entries)
+does not fill at the rate the links allow. Window updates and syncs
+reach rob a few cycles after the write in that case, which is safe because
+a source can use a new limit only after its grant has crossed the fabric.
 
 The source table serves one request per cycle, and a control cell costs it
 one slot whatever the number of its grant lanes. In the worst case the

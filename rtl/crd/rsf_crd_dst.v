@@ -173,119 +173,119 @@ module rsf_crd_dst (
   output wire ecc2_err;
 
   // Arbiter
-  wire                                 scan_active;
-  wire                                 scan_init;
-  wire                                 idle_slot;
-  wire                                 refresh_turn;
-  wire [                 RSF_EP_W-1:0] refresh_peer;
-  wire [                RSF_WIN_W-1:0] refresh_idx;
-  wire [                ReqStageW-1:0] s0_d;
-  wire                                 upd_room;
+  wire                                   scan_active;
+  wire                                   scan_init;
+  wire                                   idle_slot;
+  wire                                   refresh_turn;
+  wire [                   RSF_EP_W-1:0] refresh_peer;
+  wire [                  RSF_WIN_W-1:0] refresh_idx;
+  wire [                  ReqStageW-1:0] s0_d;
+  wire                                   upd_room;
 
   // Pipeline
-  wire [                ReqStageW-1:0] s2_q;
-  wire [                          1:0] ecc_q;
+  wire [                  ReqStageW-1:0] s2_q;
+  wire [                            1:0] ecc_q;
 
   // Compute
-  wire                                 s2_valid;
-  wire [                          2:0] s2_op;
-  wire [                 RSF_EP_W-1:0] s2_peer;
-  wire [              RSF_CLASS_W-1:0] s2_class;
-  wire [                RSF_WIN_W-1:0] s2_idx;
-  wire [                 PayloadW-1:0] s2_payload;
-  wire [                    WordW-1:0] s2_cur;
-  wire [                    WordW-1:0] s2_new;
-  wire [          RSF_NUM_CLASSES-1:0] win_upd;
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_limit;
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_freed;
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_end;
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_next;
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_backlog;
-  wire [ RSF_NUM_CLASSES*DeficitW-1:0] win_deficit;
-  wire [          RSF_NUM_CLASSES-1:0] win_visit_ok;
-  wire [          RSF_NUM_CLASSES-1:0] win_visit_done;
-  wire [          RSF_NUM_CLASSES-1:0] win_grant_check;
-  wire [          RSF_NUM_CLASSES-1:0] win_claim;
-  wire [          RSF_NUM_CLASSES-1:0] win_sync_start;
-  wire [RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_sync_seq;
+  wire                                   s2_valid;
+  wire [                            2:0] s2_op;
+  wire [                   RSF_EP_W-1:0] s2_peer;
+  wire [                RSF_CLASS_W-1:0] s2_class;
+  wire [                  RSF_WIN_W-1:0] s2_idx;
+  wire [                   PayloadW-1:0] s2_payload;
+  wire [                      WordW-1:0] s2_cur;
+  wire [                      WordW-1:0] s2_new;
+  wire [            RSF_NUM_CLASSES-1:0] win_upd;
+  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_limit;
+  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_freed;
+  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_end;
+  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_next;
+  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_backlog;
+  wire [   RSF_NUM_CLASSES*DeficitW-1:0] win_deficit;
+  wire [            RSF_NUM_CLASSES-1:0] win_visit_ok;
+  wire [            RSF_NUM_CLASSES-1:0] win_visit_done;
+  wire [            RSF_NUM_CLASSES-1:0] win_grant_check;
+  wire [            RSF_NUM_CLASSES-1:0] win_claim;
+  wire [            RSF_NUM_CLASSES-1:0] win_sync_start;
+  wire [  RSF_NUM_CLASSES*RSF_SEQ_W-1:0] win_sync_seq;
   wire [RSF_NUM_CLASSES*RSF_EPOCH_W-1:0] win_sync_epoch;
-  wire [     RSF_NUM_CLASSES*ResW-1:0] win_sync_held;
-  wire [     RSF_NUM_CLASSES*ResW-1:0] win_res_add;
-  wire [     RSF_NUM_CLASSES*ResW-1:0] win_res_release;
-  wire [          RSF_NUM_CLASSES-1:0] win_retry_mark;
-  wire [          RSF_NUM_CLASSES-1:0] win_retry_seen;
-  wire [          RSF_NUM_CLASSES-1:0] win_trigger;
-  wire [          RSF_NUM_CLASSES-1:0] win_push;
-  wire [          RSF_NUM_CLASSES-1:0] win_resync;
-  wire [  RSF_NUM_CLASSES*FieldW-1:0] win_fields;
-  wire [    RSF_NUM_CLASSES*GntW-1:0] win_lane;
-  wire [          RSF_NUM_CLASSES-1:0] win_tvec_err;
-  wire                                 s2_lane;
-  reg  [              RSF_CLASS_W-1:0] sync_class;
-  wire [                RSF_SEQ_W-1:0] cur_limit;
-  wire [                RSF_SEQ_W-1:0] cur_freed;
-  wire [                RSF_SEQ_W-1:0] cur_end;
-  wire [                RSF_SEQ_W-1:0] cur_next;
-  wire [                RSF_SEQ_W-1:0] cur_backlog;
-  wire [                 DeficitW-1:0] cur_deficit;
-  wire [               RSF_MODE_W-1:0] s2_mode;
-  wire                                 s2_gc;
-  wire [            RSF_QUANTUM_W-1:0] quantum;
-  wire [                     ResW-1:0] sync_held;
-  wire                                 grant_check;
-  wire                                 visit_ok;
-  wire [                   GrantW-1:0] visit_cells;
-  wire                                 visit_completion;
-  wire [                 DeficitW-1:0] visit_deficit;
-  wire                                 visit_demand;
-  wire                                 visit_keep;
-  wire                                 visit_starve;
-  wire                                 visit_room_short;
-  wire                                 cur_demand;
-  wire                                 retry_seen;
-  wire                                 sync_start;
-  wire [                RSF_SEQ_W-1:0] sync_seq;
-  wire [              RSF_EPOCH_W-1:0] sync_epoch_rob;
-  reg  [                     ResW-1:0] res_release;
-  reg  [                     ResW-1:0] res_add;
-  wire                                 push_one;
-  wire [          RSF_NUM_CLASSES-1:0] push_lanes;
-  wire [                          1:0] inflight;
+  wire [       RSF_NUM_CLASSES*ResW-1:0] win_sync_held;
+  wire [       RSF_NUM_CLASSES*ResW-1:0] win_res_add;
+  wire [       RSF_NUM_CLASSES*ResW-1:0] win_res_release;
+  wire [            RSF_NUM_CLASSES-1:0] win_retry_mark;
+  wire [            RSF_NUM_CLASSES-1:0] win_retry_seen;
+  wire [            RSF_NUM_CLASSES-1:0] win_trigger;
+  wire [            RSF_NUM_CLASSES-1:0] win_push;
+  wire [            RSF_NUM_CLASSES-1:0] win_resync;
+  wire [     RSF_NUM_CLASSES*FieldW-1:0] win_fields;
+  wire [       RSF_NUM_CLASSES*GntW-1:0] win_lane;
+  wire [            RSF_NUM_CLASSES-1:0] win_tvec_err;
+  wire                                   s2_lane;
+  reg  [                RSF_CLASS_W-1:0] sync_class;
+  wire [                  RSF_SEQ_W-1:0] cur_limit;
+  wire [                  RSF_SEQ_W-1:0] cur_freed;
+  wire [                  RSF_SEQ_W-1:0] cur_end;
+  wire [                  RSF_SEQ_W-1:0] cur_next;
+  wire [                  RSF_SEQ_W-1:0] cur_backlog;
+  wire [                   DeficitW-1:0] cur_deficit;
+  wire [                 RSF_MODE_W-1:0] s2_mode;
+  wire                                   s2_gc;
+  wire [              RSF_QUANTUM_W-1:0] quantum;
+  wire [                       ResW-1:0] sync_held;
+  wire                                   grant_check;
+  wire                                   visit_ok;
+  wire [                     GrantW-1:0] visit_cells;
+  wire                                   visit_completion;
+  wire [                   DeficitW-1:0] visit_deficit;
+  wire                                   visit_demand;
+  wire                                   visit_keep;
+  wire                                   visit_starve;
+  wire                                   visit_room_short;
+  wire                                   cur_demand;
+  wire                                   retry_seen;
+  wire                                   sync_start;
+  wire [                  RSF_SEQ_W-1:0] sync_seq;
+  wire [                RSF_EPOCH_W-1:0] sync_epoch_rob;
+  reg  [                       ResW-1:0] res_release;
+  reg  [                       ResW-1:0] res_add;
+  wire                                   push_one;
+  wire [            RSF_NUM_CLASSES-1:0] push_lanes;
+  wire [                            1:0] inflight;
 
   // Credit space
-  wire [                     ResW-1:0] room;
-  wire                                 sync_busy;
-  wire                                 space_sync_valid;
-  wire [                RSF_WIN_W-1:0] space_sync_win;
-  wire [                RSF_SEQ_W-1:0] space_sync_seq;
-  wire [              RSF_EPOCH_W-1:0] space_sync_epoch;
-  wire [          RSF_NUM_CLASSES-1:0] sync_onehot;
-  wire [          RSF_NUM_CLASSES-1:0] s2_upd;
-  wire [          RSF_NUM_CLASSES-1:0] lane_change;
-  wire [          RSF_NUM_CLASSES-1:0] s2_report;
+  wire [                       ResW-1:0] room;
+  wire                                   sync_busy;
+  wire                                   space_sync_valid;
+  wire [                  RSF_WIN_W-1:0] space_sync_win;
+  wire [                  RSF_SEQ_W-1:0] space_sync_seq;
+  wire [                RSF_EPOCH_W-1:0] space_sync_epoch;
+  wire [            RSF_NUM_CLASSES-1:0] sync_onehot;
+  wire [            RSF_NUM_CLASSES-1:0] s2_upd;
+  wire [            RSF_NUM_CLASSES-1:0] lane_change;
+  wire [            RSF_NUM_CLASSES-1:0] s2_report;
 
   // Write-back
-  wire [                    HistW-1:0] s3_q;
-  wire [        2*RSF_NUM_CLASSES:0] s3_side_q;
-  wire [                 RSF_EP_W-1:0] s3_idx;
-  wire [                    WordW-1:0] s3_word;
-  wire [                   RSF_EP_W:0] event_q;
-  wire [                   RSF_EP_W:0] event_d;
-  wire                                 parity_event_err;
+  wire [                      HistW-1:0] s3_q;
+  wire [            2*RSF_NUM_CLASSES:0] s3_side_q;
+  wire [                   RSF_EP_W-1:0] s3_idx;
+  wire [                      WordW-1:0] s3_word;
+  wire [                     RSF_EP_W:0] event_q;
+  wire [                     RSF_EP_W:0] event_d;
+  wire                                   parity_event_err;
 
-  wire [                          1:0] tx_ecc_q;
+  wire [                            1:0] tx_ecc_q;
 
   // Read only by the bound checker and the testbenches
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                ReqStageW-1:0] s0_q;
-  wire [                ReqStageW-1:0] s1_q;
-  wire [                     ResW-1:0] reserved_q;
-  wire [                          1:0] ram_double;
-  wire                                 s3_write;
+  wire [                  ReqStageW-1:0] s0_q;
+  wire [                  ReqStageW-1:0] s1_q;
+  wire [                       ResW-1:0] reserved_q;
+  wire [                            1:0] ram_double;
+  wire                                   s3_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [                          4:0] reg_err;
-  wire                                 cmp_err;
+  wire [                            4:0] reg_err;
+  wire                                   cmp_err;
 
   rsf_crd_dst_arb u_arb (
       .clk            (clk),
@@ -390,7 +390,7 @@ module rsf_crd_dst (
       wire [RSF_NUM_CLASSES-1:0] below;
       wire busy;
 
-      assign hit  = s2_lane || (s2_class == Class);
+      assign hit = s2_lane || (s2_class == Class);
       assign mode = csr_class_mode[k*RSF_MODE_W+:RSF_MODE_W];
       assign below = (4'b0001 << k) - 1'b1;
 
@@ -583,8 +583,13 @@ module rsf_crd_dst (
     end
   endfunction
 
-  assign inflight = {1'b0, changes_window(s0_q)} + {1'b0, changes_window(s1_q)} +
-      {1'b0, changes_window(s2_q)};
+  assign inflight = {1'b0, changes_window(
+      s0_q
+  )} + {1'b0, changes_window(
+      s1_q
+  )} + {1'b0, changes_window(
+      s2_q
+  )};
 
   assign s3_write = s3_q[HistW-1];
   assign s3_idx = s3_q[WordW+:RSF_EP_W];

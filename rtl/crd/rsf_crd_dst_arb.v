@@ -296,12 +296,7 @@ module rsf_crd_dst_arb (
       s0_d = {1'b1, OpLane, lane_peer, {RSF_CLASS_W{1'b0}}, lane_bits};
     end else if (take_reclaim) begin
       s0_d = {
-        1'b1,
-        OpScan,
-        reclaim_q[RSF_WIN_W-1:0],
-        {(PayloadW - 2) {1'b0}},
-        reclaim_q[RSF_WIN_W],
-        1'b1
+        1'b1, OpScan, reclaim_q[RSF_WIN_W-1:0], {(PayloadW - 2) {1'b0}}, reclaim_q[RSF_WIN_W], 1'b1
       };
     end else if (take_visit) begin
       s0_d = {1'b1, OpVisit, pick_win, {(PayloadW - 1) {1'b0}}, pick_cont};

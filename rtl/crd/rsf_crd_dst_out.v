@@ -120,55 +120,55 @@ module rsf_crd_dst_out (
   output wire [1:0] ecc_q;
   output wire parity_err;
 
-  wire [         EntryW-1:0] head;
+  wire [              EntryW-1:0] head;
 
   // Never full while the arbiter keeps room, which the FIFO checker watches
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                       queue_full;
+  wire                            queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                       queue_empty;
-  wire [         CountW-1:0] queue_count;
-  wire                       queue_push;
-  wire                       queue_pop;
-  wire [RSF_NUM_CLASSES-1:0] head_mask;
-  wire [RSF_NUM_CLASSES-1:0] head_report;
-  wire                       emit_valid;
-  wire                       emit_report;
-  wire [RSF_NUM_CLASSES-1:0] head_left;
-  reg  [    RSF_CLASS_W-1:0] head_pick;
-  wire [RSF_NUM_CLASSES-1:0] head_bit;
-  wire [RSF_NUM_CLASSES-1:0] sent_q;
-  wire [RSF_NUM_CLASSES-1:0] sent_d;
-  wire                       bypass;
-  reg  [    RSF_CLASS_W-1:0] bypass_pick;
-  wire [RSF_NUM_CLASSES-1:0] entry_mask;
-  wire [         FieldW-1:0] upd_fields;
-  wire [           GntW-1:0] upd_lane;
-  wire                       head_sync;
-  wire                       sync_here;
-  wire                       sync_now;
-  wire [          SyncW-1:0] sync_q;
-  wire [          SyncW-1:0] sync_d;
+  wire                            queue_empty;
+  wire [              CountW-1:0] queue_count;
+  wire                            queue_push;
+  wire                            queue_pop;
+  wire [     RSF_NUM_CLASSES-1:0] head_mask;
+  wire [     RSF_NUM_CLASSES-1:0] head_report;
+  wire                            emit_valid;
+  wire                            emit_report;
+  wire [     RSF_NUM_CLASSES-1:0] head_left;
+  reg  [         RSF_CLASS_W-1:0] head_pick;
+  wire [     RSF_NUM_CLASSES-1:0] head_bit;
+  wire [     RSF_NUM_CLASSES-1:0] sent_q;
+  wire [     RSF_NUM_CLASSES-1:0] sent_d;
+  wire                            bypass;
+  reg  [         RSF_CLASS_W-1:0] bypass_pick;
+  wire [     RSF_NUM_CLASSES-1:0] entry_mask;
+  wire [              FieldW-1:0] upd_fields;
+  wire [                GntW-1:0] upd_lane;
+  wire                            head_sync;
+  wire                            sync_here;
+  wire                            sync_now;
+  wire [               SyncW-1:0] sync_q;
+  wire [               SyncW-1:0] sync_d;
 
-  wire [    RSF_NUM_WIN-1:0] lane_push_q;
-  reg  [    RSF_NUM_WIN-1:0] lane_push_d;
-  wire [    RSF_NUM_WIN-1:0] lane_push_onehot;
-  wire [      RSF_WIN_W-1:0] lane_push_idx;
-  wire                       lane_push_any;
-  wire                       lane_push_take;
-  wire [    RSF_WIN_W+2:0] push_d;
+  wire [         RSF_NUM_WIN-1:0] lane_push_q;
+  reg  [         RSF_NUM_WIN-1:0] lane_push_d;
+  wire [         RSF_NUM_WIN-1:0] lane_push_onehot;
+  wire [           RSF_WIN_W-1:0] lane_push_idx;
+  wire                            lane_push_any;
+  wire                            lane_push_take;
+  wire [           RSF_WIN_W+2:0] push_d;
 
-  wire [        ResyncW-1:0] resync_q;
-  reg  [        ResyncW-1:0] resync_d;
-  reg  [                2:0] resync_add;
+  wire [             ResyncW-1:0] resync_q;
+  reg  [             ResyncW-1:0] resync_d;
+  reg  [                     2:0] resync_add;
 
   wire [RSF_NUM_CLASSES*GntW-1:0] class_rd_lane;
-  wire [  RSF_NUM_CLASSES*2-1:0] class_ecc;
-  wire [    RSF_NUM_CLASSES-1:0] class_lanes_err;
-  wire [        RSF_CLASS_W-1:0] rd_class_q;
-  wire                           parity_class_err;
-  reg  [                    1:0] lane_ecc;
-  wire [                    6:0] reg_err;
+  wire [   RSF_NUM_CLASSES*2-1:0] class_ecc;
+  wire [     RSF_NUM_CLASSES-1:0] class_lanes_err;
+  wire [         RSF_CLASS_W-1:0] rd_class_q;
+  wire                            parity_class_err;
+  reg  [                     1:0] lane_ecc;
+  wire [                     6:0] reg_err;
 
   // The queue takes what the bypass does not send at once. A request may
   // start only if every request already in the pipeline can still find an
@@ -217,9 +217,9 @@ module rsf_crd_dst_out (
   );
 
   // head entry, one class per cycle, lowest first
-  assign head_mask = head[RSF_NUM_CLASSES*FieldW+RSF_NUM_CLASSES+:RSF_NUM_CLASSES];
+  assign head_mask   = head[RSF_NUM_CLASSES*FieldW+RSF_NUM_CLASSES+:RSF_NUM_CLASSES];
   assign head_report = head[RSF_NUM_CLASSES*FieldW+:RSF_NUM_CLASSES];
-  assign head_left = head_mask & ~sent_q;
+  assign head_left   = head_mask & ~sent_q;
 
   always @* begin : p_head_pick
     integer k;

@@ -7,10 +7,10 @@
 // is cut into parts of LOW_W bits. Every part has its own RAM, and the RAMs
 // share the address.
 module rsf_crd_table #(
-    parameter integer IDX_W  = 6,
-    parameter integer ARG_W  = 41,
+    parameter integer IDX_W = 6,
+    parameter integer ARG_W = 41,
     parameter integer WORD_W = 48,
-    parameter integer LOW_W  = 48,
+    parameter integer LOW_W = 48,
     parameter integer QUARTER_W = WORD_W,
     parameter integer SIDE_W = 1
 ) (

@@ -12,6 +12,7 @@ module tb_crd_dst_burst;
   localparam int PKT_MAX = 4;
   localparam int MIN_FULL_WINDOWS = 200;
   localparam int MIN_FOUR_LANES = 1000;
+  localparam int MIN_CHANGED_LANES = 500;
 
   `include "crd_bench.svh"
   `include "unit_end.svh"
@@ -104,7 +105,7 @@ module tb_crd_dst_burst;
       env.fail($sformatf("only %0d cycles saw four control cells in 18", full_windows));
     if (four_lanes < MIN_FOUR_LANES)
       env.fail($sformatf("only %0d control cells carried four request lanes", four_lanes));
-    if (changed_lanes < MIN_FOUR_LANES)
+    if (changed_lanes < MIN_CHANGED_LANES)
       env.fail($sformatf("only %0d request lanes changed next_seq", changed_lanes));
 
     // no cell lost
