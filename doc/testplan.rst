@@ -288,6 +288,17 @@ window model.
        the model allowed that long must be answered ok, and every control
        cell delivered must give its peer update.
      - ``crd_ctl_burst``
+   * - Fifteen peers send a control cell every 62 to 78 cycles for 12,000
+       cycles from the end of reset, so the syncs of all 60 windows are taken
+       at the full rate too. Every flow keeps packets queued, so the cells
+       carry four request lanes whose ``next_seq`` moves as cells are sent.
+       No control cell may be lost (each one delivered gives its peer
+       update, and no queue overflows), and after the peers fall silent every
+       window whose last request was not a sync must show that request's
+       ``next_seq`` in its window update. At least 200 cycles see four control
+       cells in 18, at least 1,000 cells carry four lanes, and at least 500
+       lanes change ``next_seq``.
+     - ``crd_dst_burst``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``
