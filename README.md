@@ -338,10 +338,13 @@ there without failing it.
   ep0 sends no control cell to its real peers for about 2,180 cycles, they
   drop its cells as unsynced and lose packets, and at seed 181 the run stops
   on the watchdog at cycle 300,000 with 238 packets outstanding. Neither is
-  traced. The destination pipeline still takes one slot per request lane,
-  and a unit run at the full control rate while every window synced at
-  once overflowed the control receive queue there, so `crd_ctl_burst` runs
-  at the usual rate until the windows are synced.
+  traced.
+- The destination pipeline of rsf_crd now keeps the four windows of a peer
+  in one table word as well, so a control cell costs it one slot whatever
+  the number of its request lanes (`crd_dst_burst`, which fails on the
+  previous release's RTL with an overflow of the control receive queue).
+  Window updates and syncs to rob can now leave a few cycles after the
+  write, in order, because a control cell can change four windows at once.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases. Stamps older
   than 2^22 cycles are now forgotten (row C3, `rob_stamp_age`), the stamp
