@@ -21,6 +21,12 @@ module rsf_crd_sva #(
     input logic              crd_ctl_valid,
     input logic [  EP_W-1:0] crd_ctl_peer,
     input logic              spr_ctl_ready,
+
+    // refresh toward every peer
+    input logic              run,
+    input logic [      15:0] csr_refresh,
+    input logic [       3:0] plane_active,
+    input logic [(1<<EP_W)-1:0] peer_enabled,
     input logic [      63:0] crd_voq_elig,
     input logic              crd_quiet,
     input logic              crd_sync_valid,
@@ -206,6 +212,41 @@ module rsf_crd_sva #(
         upd_peer
     );
 
+  // Cycles each enabled peer has gone without a control cell offered to it,
+  // counted while some plane is active. A refresh tick, every REFRESH - 63
+  // cycles, makes every peer owed at once, and the owed cells of the other
+  // fifteen peers and the offer in hand can go first. Each of them needs at
+  // most 32 cycles for its lane reads and the next slot of its plane, so we
+  // allow REFRESH plus 16 * 32 cycles.
+  localparam int RefreshMargin = 512;
+
+  int unsigned unoffered_q[1<<EP_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < (1 << EP_W); k++) unoffered_q[k] <= 0;
+    end else begin
+      for (int k = 0; k < (1 << EP_W); k++) begin
+        if (!run || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)))
+          unoffered_q[k] <= 0;
+        else if (plane_active != '0) unoffered_q[k] <= unoffered_q[k] + 1;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < (1 << EP_W); k++) begin : g_refresh
+    a_refresh_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unoffered_q[k] <= int'(csr_refresh) + RefreshMargin)
+    else
+      $error(
+          "rsf_crd offered peer %0d no control cell for %0d cycles, REFRESH %0d",
+          k,
+          unoffered_q[k],
+          csr_refresh
+      );
+  end
+
   a_quiet_no_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
       crd_quiet && $past(crd_quiet) |-> (crd_voq_elig == '0))
@@ -223,6 +264,10 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .crd_ctl_valid     (crd_ctl_valid),
     .crd_ctl_peer      (crd_ctl_peer),
     .spr_ctl_ready     (spr_ctl_ready),
+    .run               (run),
+    .csr_refresh       (csr_refresh),
+    .plane_active      (spr_plane_active),
+    .peer_enabled      (u_msg.peer_enabled),
     .crd_voq_elig      (crd_voq_elig),
     .crd_quiet         (crd_quiet),
     .crd_sync_valid    (crd_sync_valid),

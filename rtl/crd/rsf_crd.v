@@ -47,6 +47,7 @@ module rsf_crd (
     crd_ctl_valid,
     crd_ctl_peer,
     crd_ctl_plane_mask,
+    crd_ctl_refresh,
     crd_ctl_payload,
     crd_peer_upd_valid,
     crd_peer_upd_peer,
@@ -134,6 +135,7 @@ module rsf_crd (
   output wire crd_ctl_valid;
   output wire [RSF_EP_W-1:0] crd_ctl_peer;
   output wire [RSF_NUM_PLANES-1:0] crd_ctl_plane_mask;
+  output wire crd_ctl_refresh;
   output wire [RSF_CTL_BODY_W-1:0] crd_ctl_payload;
   output wire crd_peer_upd_valid;
   output wire [RSF_EP_W-1:0] crd_peer_upd_peer;
@@ -477,6 +479,7 @@ module rsf_crd (
       .crd_ctl_valid       (crd_ctl_valid),
       .crd_ctl_peer        (crd_ctl_peer),
       .crd_ctl_plane_mask  (crd_ctl_plane_mask),
+      .crd_ctl_refresh     (crd_ctl_refresh),
       .crd_ctl_payload     (crd_ctl_payload),
       .crd_peer_upd_valid  (crd_peer_upd_valid),
       .crd_peer_upd_peer   (crd_peer_upd_peer),

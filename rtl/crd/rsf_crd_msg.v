@@ -1,7 +1,8 @@
 // Control cells in both directions. The receive side is rsf_crd_rx.
 // Outgoing cells are one pending bit per peer, picked round robin at least
 // 32 cycles apart, and the payload is read lane by lane from the lane tables
-// the pipelines keep.
+// the pipelines keep. A peer whose refresh is owed is picked ahead of the
+// others, and its cell is flagged so that rsf_spr sends it ahead of data.
 module rsf_crd_msg (
     clk,
     rst_n,
@@ -26,6 +27,7 @@ module rsf_crd_msg (
     crd_ctl_valid,
     crd_ctl_peer,
     crd_ctl_plane_mask,
+    crd_ctl_refresh,
     crd_ctl_payload,
     crd_peer_upd_valid,
     crd_peer_upd_peer,
@@ -103,6 +105,7 @@ module rsf_crd_msg (
   output wire crd_ctl_valid;
   output wire [RSF_EP_W-1:0] crd_ctl_peer;
   output wire [RSF_NUM_PLANES-1:0] crd_ctl_plane_mask;
+  output wire crd_ctl_refresh;
   output wire [RSF_CTL_BODY_W-1:0] crd_ctl_payload;
   output wire crd_peer_upd_valid;
   output wire [RSF_EP_W-1:0] crd_peer_upd_peer;
@@ -154,13 +157,20 @@ module rsf_crd_msg (
   wire [          GapW*RSF_NUM_EP-1:0] gap_q;
   reg  [          GapW*RSF_NUM_EP-1:0] gap_d;
   reg  [               RSF_NUM_EP-1:0] eligible;
+  wire [               RSF_NUM_EP-1:0] owed_q;
+  reg  [               RSF_NUM_EP-1:0] owed_d;
+  wire [               RSF_NUM_EP-1:0] owed_eligible;
   wire [                AnnounceW-1:0] announce_q;
   wire [                AnnounceW-1:0] announce_d;
   wire                                 round_start;
   wire [              RSF_PLANE_W-1:0] round_plane;
   wire [               RSF_NUM_EP-1:0] unused_pick_onehot;
+  wire [               RSF_NUM_EP-1:0] unused_owed_onehot;
   wire [                 RSF_EP_W-1:0] pick_idx;
+  wire [                 RSF_EP_W-1:0] plain_idx;
+  wire [                 RSF_EP_W-1:0] owed_idx;
   wire                                 pick_any;
+  wire                                 owed_any;
   wire                                 pick;
   wire                                 taken;
   wire [                RSF_FSM_W-1:0] tx_state_q;
@@ -183,7 +193,7 @@ module rsf_crd_msg (
   reg  [              RSF_PLANE_W-1:0] pick_next;
   wire [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_q;
   reg  [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_d;
-  wire [                          9:0] reg_err;
+  wire [                         11:0] reg_err;
 
 
   genvar e;
@@ -327,6 +337,37 @@ module rsf_crd_msg (
     end
   end
 
+  // Refresh owed per peer. Every refresh tick marks all peers owed, and any
+  // cell the peer takes pays it off. The tick queues a cell for each peer,
+  // but under full load a cell that gives way to data waits up to eight
+  // slots of its plane, so fifteen peers would get one each only every
+  // couple of thousand cycles.
+  always @* begin : p_owed
+    owed_d = owed_q;
+    if (run && refresh_tick) begin
+      owed_d = {RSF_NUM_EP{1'b1}};
+    end
+    if (taken) begin
+      owed_d[offer_peer] = 1'b0;
+    end
+    owed_d = owed_d & peer_enabled;
+    if (clear || !run) begin
+      owed_d = {RSF_NUM_EP{1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_EP)
+  ) u_owed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (owed_d),
+      .q    (owed_q),
+      .err  (reg_err[10])
+  );
+
   rsf_preg #(
       .WIDTH      (RSF_NUM_EP * (GapW + 1)),
       .RESET_VALUE({{RSF_NUM_EP{MinGap}}, {RSF_NUM_EP{1'b0}}})
@@ -340,6 +381,10 @@ module rsf_crd_msg (
       .err  (reg_err[3])
   );
 
+  // Owed peers have their own pointer, so the cells that go between two
+  // ticks do not reshuffle the order in which the owed ones are served.
+  assign owed_eligible = eligible & owed_q;
+
   rsf_rr_arb #(
       .N    (RSF_NUM_EP),
       .IDX_W(RSF_EP_W)
@@ -348,13 +393,29 @@ module rsf_crd_msg (
       .rst_n    (rst_n),
       .lat      (lat),
       .req      (eligible),
-      .advance  (pick),
+      .advance  (pick && !owed_any),
       .grant    (unused_pick_onehot),
-      .grant_idx(pick_idx),
+      .grant_idx(plain_idx),
       .any      (pick_any),
       .err      (reg_err[4])
   );
 
+  rsf_rr_arb #(
+      .N    (RSF_NUM_EP),
+      .IDX_W(RSF_EP_W)
+  ) u_owed_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lat      (lat),
+      .req      (owed_eligible),
+      .advance  (pick && owed_any),
+      .grant    (unused_owed_onehot),
+      .grant_idx(owed_idx),
+      .any      (owed_any),
+      .err      (reg_err[11])
+  );
+
+  assign pick_idx = owed_any ? owed_idx : plain_idx;
   assign pick = pick_any && (tx_state_q == TxIdle) && !clear && !sm_kill && (run || quiet);
 
   // Control cells go on the planes both ends can use, and an announcement
@@ -517,6 +578,7 @@ module rsf_crd_msg (
   assign crd_ctl_valid = (tx_state_q == TxOffer);
   assign crd_ctl_peer = offer_peer;
   assign crd_ctl_plane_mask = offer_planes;
+  assign crd_ctl_refresh = (tx_state_q == TxOffer) && owed_q[offer_peer];
   // rsf_spr writes the transmit mask as it loads the cell, so the mask epoch
   // is added here in that same cycle. The echo is the newest one we have.
   assign crd_ctl_payload = {

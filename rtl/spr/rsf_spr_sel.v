@@ -34,6 +34,7 @@ module rsf_spr_sel (
     input  wire        crd_ctl_valid,
     input  wire [ 3:0] crd_ctl_peer,
     input  wire [ 3:0] crd_ctl_plane_mask,
+    input  wire        crd_ctl_refresh,
     input  wire [ 3:0] plane_active,
     input  wire [ 3:0] plane_up,
     input  wire [ 3:0] close_any,
@@ -398,8 +399,10 @@ module rsf_spr_sel (
   // and data, so one-way traffic cannot starve the plane of its own keepalives.
   // A control cell gives way to credit data until data has passed it in
   // seven slots, which keeps control at no more than one slot in eight under
-  // full load and still bounds its wait.
-  assign ctl_urgent = (ctl_wait_q == CtlWaitMax);
+  // full load and still bounds its wait. A cell that pays a peer's owed
+  // refresh goes first at once, because with many peers one slot in eight
+  // of its plane cannot reach every peer within REFRESH.
+  assign ctl_urgent = (ctl_wait_q == CtlWaitMax) || crd_ctl_refresh;
   assign take_ka = can_send && (ka_urgent || (ka_due_q && !want_ctl && !want_data && !close_want_q));
   assign take_ctl = can_send && !ka_urgent && want_ctl && (!want_data || ctl_urgent);
   assign take_data = can_send && !ka_urgent && want_data && !(want_ctl && ctl_urgent);

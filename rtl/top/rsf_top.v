@@ -171,6 +171,7 @@ module rsf_top (
   wire                                      crd_ctl_valid;
   wire [                      RSF_EP_W-1:0] crd_ctl_peer;
   wire [                RSF_NUM_PLANES-1:0] crd_ctl_plane_mask;
+  wire                                      crd_ctl_refresh;
   wire [                RSF_CTL_BODY_W-1:0] crd_ctl_payload;
   wire                                      crd_peer_upd_valid;
   wire [                      RSF_EP_W-1:0] crd_peer_upd_peer;
@@ -366,6 +367,7 @@ module rsf_top (
       .crd_ctl_valid       (crd_ctl_valid),
       .crd_ctl_peer        (crd_ctl_peer),
       .crd_ctl_plane_mask  (crd_ctl_plane_mask),
+      .crd_ctl_refresh     (crd_ctl_refresh),
       .crd_ctl_payload     (crd_ctl_payload),
       .spr_ctl_ready       (spr_ctl_ready),
       .spr_rx_valid        (spr_rx_valid),
@@ -446,6 +448,7 @@ module rsf_top (
       .crd_ctl_valid         (crd_ctl_valid),
       .crd_ctl_peer          (crd_ctl_peer),
       .crd_ctl_plane_mask    (crd_ctl_plane_mask),
+      .crd_ctl_refresh       (crd_ctl_refresh),
       .crd_ctl_payload       (crd_ctl_payload),
       .crd_peer_upd_valid    (crd_peer_upd_valid),
       .crd_peer_upd_peer     (crd_peer_upd_peer),

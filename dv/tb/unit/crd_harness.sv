@@ -45,6 +45,7 @@ module crd_harness (
       .crd_ctl_valid         (bus.crd_ctl_valid),
       .crd_ctl_peer          (bus.crd_ctl_peer),
       .crd_ctl_plane_mask    (bus.crd_ctl_plane_mask),
+      .crd_ctl_refresh       (bus.crd_ctl_refresh),
       .crd_ctl_payload       (bus.crd_ctl_payload),
       .crd_peer_upd_valid    (bus.crd_peer_upd_valid),
       .crd_peer_upd_peer     (bus.crd_peer_upd_peer),

@@ -65,6 +65,7 @@ interface crd_if (
   logic         crd_ctl_valid;
   logic [  3:0] crd_ctl_peer;
   logic [  3:0] crd_ctl_plane_mask;
+  logic         crd_ctl_refresh;
   logic [495:0] crd_ctl_payload;
   logic         crd_peer_upd_valid;
   logic [  3:0] crd_peer_upd_peer;

@@ -138,6 +138,7 @@ module tb_spr_restart;
       .crd_ctl_valid       (crd_ctl_valid),
       .crd_ctl_peer        (Peer),
       .crd_ctl_plane_mask  (4'b0001),
+      .crd_ctl_refresh     (1'b0),
       .crd_ctl_payload     (crd_ctl_payload),
       .spr_ctl_ready       (spr_ctl_ready),
       .spr_rx_valid        (spr_rx_valid),
