@@ -176,8 +176,9 @@ module rsf_crd_msg (
   wire [                RSF_FSM_W-1:0] tx_state_q;
   reg  [                RSF_FSM_W-1:0] tx_state_d;
   reg                                  tx_bad;
-  wire [RSF_EP_W+RSF_NUM_PLANES+3-1:0] offer_q;
-  reg  [RSF_EP_W+RSF_NUM_PLANES+3-1:0] offer_d;
+  wire [RSF_EP_W+RSF_NUM_PLANES+4-1:0] offer_q;
+  reg  [RSF_EP_W+RSF_NUM_PLANES+4-1:0] offer_d;
+  wire                                 offer_owed;
   wire [                 RSF_EP_W-1:0] offer_peer;
   wire [           RSF_NUM_PLANES-1:0] offer_planes;
   wire [           RSF_NUM_PLANES-1:0] offer_peer_mask;
@@ -317,7 +318,7 @@ module rsf_crd_msg (
                   (run && (refresh_tick || masks_moved || was_quiet_q))) begin
         pend_d[k] = 1'b1;
       end
-      eligible[k] = pend_q[k] && (gap_q[k*GapW+:GapW] == MinGap);
+      eligible[k] = (pend_q[k] || owed_q[k]) && (gap_q[k*GapW+:GapW] == MinGap);
     end
     if (run && src_trigger_valid) begin
       pend_d[src_trigger_peer] = 1'b1;
@@ -337,17 +338,21 @@ module rsf_crd_msg (
     end
   end
 
-  // Refresh owed per peer. Every refresh tick marks all peers owed, and any
-  // cell the peer takes pays it off. The tick queues a cell for each peer,
-  // but under full load a cell that gives way to data waits up to eight
-  // slots of its plane, so fifteen peers would get one each only every
-  // couple of thousand cycles.
+  // Refresh owed per peer. Every refresh tick, and the end of the quiet
+  // period, marks all peers owed. Under full load a cell that gives way to
+  // data waits up to eight slots of its plane, so without this fifteen
+  // peers would get one each only every couple of thousand cycles.
+  //
+  // Only a cell picked as owed pays the refresh off. A cell picked before
+  // the tick still goes first once its peer is owed, but if it paid, that
+  // peer would leave its place in the owed order and its next refresh could
+  // come a whole round of owed cells later than REFRESH.
   always @* begin : p_owed
     owed_d = owed_q;
-    if (run && refresh_tick) begin
+    if (run && (refresh_tick || was_quiet_q)) begin
       owed_d = {RSF_NUM_EP{1'b1}};
     end
-    if (taken) begin
+    if (taken && offer_owed) begin
       owed_d[offer_peer] = 1'b0;
     end
     owed_d = owed_d & peer_enabled;
@@ -426,6 +431,7 @@ module rsf_crd_msg (
   assign pick_planes = quiet ? ({{(RSF_NUM_PLANES - 1) {1'b0}}, 1'b1} << round_plane) : pick_one;
 
   // transmit state machine: read four lanes of both tables, then offer
+  assign offer_owed = offer_q[RSF_EP_W+RSF_NUM_PLANES+3];
   assign offer_peer = offer_q[RSF_NUM_PLANES+3+:RSF_EP_W];
   assign offer_planes = offer_q[3+:RSF_NUM_PLANES];
   assign offer_step = offer_q[2:0];
@@ -444,7 +450,7 @@ module rsf_crd_msg (
       TxIdle: begin
         if (pick) begin
           tx_state_d = quiet ? TxOffer : TxRead;
-          offer_d = {pick_idx, pick_planes, 3'd0};
+          offer_d = {owed_any, pick_idx, pick_planes, 3'd0};
         end
       end
       TxRead: begin
@@ -487,7 +493,7 @@ module rsf_crd_msg (
   );
 
   rsf_preg #(
-      .WIDTH(RSF_EP_W + RSF_NUM_PLANES + 3)
+      .WIDTH(RSF_EP_W + RSF_NUM_PLANES + 4)
   ) u_offer (
       .clk  (clk),
       .rst_n(rst_n),

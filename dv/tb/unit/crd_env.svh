@@ -30,6 +30,9 @@ class crd_env;
   int peer_ctl_max;
   // deliver control cells no faster than the planes carry them, one per plane per cell time
   bit plane_rate;
+  // take control cells as rsf_spr does while credit data fills every slot
+  bit loaded_planes;
+  int data_passed;
   bit verbose;
   // model the quiet period, in which the unit drops every cell but announcements
   bit quiet_drop;
@@ -210,6 +213,8 @@ class crd_env;
     peer_ctl_min = 64;
     peer_ctl_max = 300;
     plane_rate = 0;
+    loaded_planes = 0;
+    data_passed = 0;
     verbose = $test$plusargs("verbose");
     quiet_drop = 0;
     for (int p = 0; p < RSF_NUM_EP; p++) begin
@@ -968,6 +973,22 @@ class crd_env;
     end
   endfunction
 
+  // Under full credit load a control cell goes in the slot of a plane it may
+  // use once data has passed it in seven such slots, or at once when it pays
+  // an owed refresh. Plane p decides its slot at phase 4p of every 18 cycles.
+  // Announcements are taken as usual, because no data is sent in the quiet
+  // period and the announcement checks assume the usual rate.
+  function bit take_now();
+    bit slot = 0;
+    if (!loaded_planes || vif.crd_quiet) return $urandom_range(99) < ready_pct;
+    for (int p = 0; p < RSF_NUM_PLANES; p++)
+      if (vif.crd_ctl_plane_mask[p] && plane_active[p] && cycle % RSF_CELL_BEATS == 4 * p) slot = 1;
+    if (!slot) return 0;
+    if (vif.crd_ctl_refresh || data_passed == 7) return 1;
+    data_passed++;
+    return 0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stimulus, decided after the checks of a cycle
 
@@ -1017,8 +1038,10 @@ class crd_env;
 
     // taking control cells
     vif.spr_ctl_ready = 0;
-    if (vif.crd_ctl_valid && !ready_prev && $urandom_range(99) < ready_pct) begin
+    if (!vif.crd_ctl_valid) data_passed = 0;
+    if (vif.crd_ctl_valid && !ready_prev && take_now()) begin
       crd_flight f = new();
+      data_passed = 0;
       check_take();
       vif.spr_ctl_ready = 1;
       f.peer = int'(vif.crd_ctl_peer);

@@ -1,0 +1,2 @@
+-f dv/tb/unit/crd.f
+dv/unit/crd_refresh_load/tb_crd_refresh_load.sv
