@@ -141,7 +141,7 @@ Packet start (rsf_spr to rsf_crd)
 Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
    it (``crd_ctl_valid``, ``crd_ctl_peer``, ``crd_ctl_plane_mask``,
-   ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr takes it in the cycle
+   ``crd_ctl_refresh``, ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr takes it in the cycle
    the cell is loaded into a transmitter, not when it is chosen. It writes
    its receive, transmit and up masks into the endpoint lane, adds the
    header, the per-peer control sequence number and the CRC-16. Close cells are built
@@ -977,8 +977,9 @@ never load or start a cell in the same cycle.
    * - S - 1
      - With the link credit and the control request of this cycle, the
        selector picks a scheduled cell, a keepalive, a control cell or the
-       next credit cell. A control cell goes ahead of credit data only
-       after data has passed it seven times.
+       next credit cell. A control cell goes ahead of credit data after
+       data has passed it seven times, or at once when rsf_crd flags it
+       as an owed refresh (``crd_ctl_refresh``).
    * - S
      - Pop toward rsf_ing, and the scheduled sequence number is read and
        written back
@@ -1938,7 +1939,30 @@ reported as a peer mask update and put in a
 valid lanes, at one lane per cycle each. Outgoing cells are one pending bit
 per peer, picked round robin once 32 cycles have passed since that peer's
 last cell. The picked peer's four lanes are read from both lane tables in
-four cycles, and the cell is offered to rsf_spr until it takes it. The
+four cycles, and the cell is offered to rsf_spr until it takes it.
+
+Every refresh tick (``REFRESH - 63`` cycles) and the end of the quiet period
+mark every enabled peer as owed a refresh. Owed peers are picked before the
+others, round robin under a pointer of their own, and a peer stays owed
+until a cell picked for it as owed is taken. While the peer of the offer is
+owed, ``crd_ctl_refresh`` is high and rsf_spr sends the cell in the next
+slot of its plane instead of letting data pass it seven times. Cells queued
+by grants, syncs, mask changes and the like still give way to data.
+
+We need the flag because a control cell offered on one plane under full
+load otherwise waits for eight slots of that plane, about 145 cycles. With
+fifteen peers picked in turn, each one then got a cell only every 2,170
+cycles or so, and peers with ``REFRESH`` 400 counted us lost. With the
+flag an owed cell costs about 18 cycles, so fifteen owed peers are served
+in about 280 cycles. For example, with 16 endpoints and ``REFRESH`` 320
+under full load (``crd_refresh_load``), every peer gets a cell at least
+every 292 cycles.
+
+Only a cell picked as owed pays the refresh, because of the cell that is
+already in hand when the tick comes. It goes first once its peer is owed,
+but if it paid, that peer would drop out of the owed order and its next
+refresh could come a whole round of owed cells late. The peer instead gets
+one more cell in its usual place. The
 offer names one plane, and rsf_spr loads a control cell only on a plane in
 the peer's receive mask. So when the offered plane goes down or leaves the
 peer's receive mask, we move the offer to the planes that are active and in

@@ -288,6 +288,15 @@ window model.
        the model allowed that long must be answered ok, and every control
        cell delivered must give its peer update.
      - ``crd_ctl_burst``
+   * - Sixteen endpoints, ``REFRESH`` 320, and every flow backlogged. Control
+       cells are taken as the plane selector takes them under full credit
+       load: in a slot of the offered plane, once data has passed the cell
+       in seven such slots, or at once when it is flagged as an owed
+       refresh. For 40 refresh periods every one of the fifteen peers must
+       get a control cell at least every ``REFRESH`` cycles. The assertion
+       ``a_refresh_offered`` checks every unit and top test for a peer that
+       is offered no control cell for ``REFRESH`` plus 512 cycles.
+     - ``crd_refresh_load``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``
