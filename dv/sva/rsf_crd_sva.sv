@@ -217,17 +217,22 @@ module rsf_crd_sva #(
   // cycles, makes every peer owed at once, and the owed cells of the other
   // fifteen peers and the offer in hand can go first. Each of them needs at
   // most 32 cycles for its lane reads and the next slot of its plane, so we
-  // allow REFRESH plus 16 * 32 cycles.
+  // allow REFRESH plus 16 * 32 cycles. A write of REFRESH starts every count
+  // again, because a gap that began under a longer period is no error.
   localparam int RefreshMargin = 512;
 
-  int unsigned unoffered_q[1<<EP_W];
+  int unsigned       unoffered_q[1<<EP_W];
+  logic        [15:0] refresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < (1 << EP_W); k++) unoffered_q[k] <= 0;
+      refresh_q <= '0;
     end else begin
+      refresh_q <= csr_refresh;
       for (int k = 0; k < (1 << EP_W); k++) begin
-        if (!run || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)))
+        if (!run || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)) ||
+            csr_refresh != refresh_q)
           unoffered_q[k] <= 0;
         else if (plane_active != '0) unoffered_q[k] <= unoffered_q[k] + 1;
       end
