@@ -218,7 +218,9 @@ module rsf_crd_sva #(
   // fifteen peers and the offer in hand can go first. Each of them needs at
   // most 32 cycles for its lane reads and the next slot of its plane, so we
   // allow REFRESH plus 16 * 32 cycles. A write of REFRESH starts every count
-  // again, because a gap that began under a longer period is no error.
+  // again, because a gap that began under a longer period is no error. The
+  // bound lags REFRESH by a cycle, so the write cycle itself is judged
+  // against the old period.
   localparam int RefreshMargin = 512;
 
   int unsigned       unoffered_q[1<<EP_W];
@@ -242,13 +244,13 @@ module rsf_crd_sva #(
   for (genvar k = 0; k < (1 << EP_W); k++) begin : g_refresh
     a_refresh_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        unoffered_q[k] <= int'(csr_refresh) + RefreshMargin)
+        unoffered_q[k] <= int'(refresh_q) + RefreshMargin)
     else
       $error(
           "rsf_crd offered peer %0d no control cell for %0d cycles, REFRESH %0d",
           k,
           unoffered_q[k],
-          csr_refresh
+          refresh_q
       );
   end
 
