@@ -329,19 +329,32 @@ there without failing it.
   table word, so a control cell costs it one slot and the worst case is
   about 0.89 requests per cycle (`crd_ctl_burst`, which fails on the
   previous release's RTL). The control receive queue no longer overflows in
-  `top_flush_ctl_burst` or `top_ctl_flood`, but both still fail. At seed 180
-  `top_flush_ctl_burst` loses 156 packets of ep0 toward ep1 to ep3, counted
-  as unsynced and resync drops at the receivers, 4 of them with no counted
-  fault. The previous release's RTL, run past its overflows, loses packets
-  the same way. `top_ctl_flood` brings about three control cells per 18
-  cycles from fifteen peers. Its counters of judged cells match exactly, but
-  ep0 sends no control cell to its real peers for about 2,180 cycles, they
-  drop its cells as unsynced and lose packets, and at seed 181 the run stops
-  on the watchdog at cycle 300,000 with 238 packets outstanding. Neither is
-  traced. The destination pipeline still takes one slot per request lane,
+  `top_flush_ctl_burst` or `top_ctl_flood`, but both still fail.
+  `top_flush_ctl_burst` no longer loses packets toward ep1 to ep3 and
+  passes at seed 2. At seeds 180 and 1 no cell from ep0 reaches ep3 for
+  2,052 cycles while packets wait for it, just over the test's limit of
+  2,048, and both stalls fall inside the flush walk of the lost peer, so
+  the walk's hold on `crd_upd_ready` is the likely reason. That was not
+  checked. `top_ctl_flood` stops on the watchdog at cycle 300,000 with 230
+  to 289 packets outstanding at seeds 181, 1 and 2, after the peer loss
+  phase, and the RTL before the owed refresh stops at the same point. Its
+  cause is not traced. The destination pipeline still takes one slot per request lane,
   and a unit run at the full control rate while every window synced at
   once overflowed the control receive queue there, so `crd_ctl_burst` runs
   at the usual rate until the windows are synced.
+- A control cell to a peer whose refresh is owed now goes ahead of credit
+  data in the next slot of its plane, because with 16 endpoints one slot in
+  eight of a plane cannot reach every peer within `REFRESH`. The interface
+  specification (Plane selection) still lets data pass every control cell
+  seven times, and its figure of one slot in eight for control holds only
+  for the other cells. Under full load the owed cells of fifteen peers take
+  about one slot in four (`crd_refresh_load`, `REFRESH` 320, widest gap 292
+  cycles). `top_throughput` at seed 103 delivered 4.78 to 4.90 Gb/s per
+  endpoint with 5.92% control cells on this RTL, in a single run outside
+  the release figures above. Three crd unit tests fail at their listed
+  seeds since the change and pass at seeds 1 to 4 (`crd_idle_reclaim`,
+  `crd_every_cycle`, `crd_flush_lanes`). Their reasons are in
+  `dv/known_failures.list`, and none is traced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases. Stamps older
   than 2^22 cycles are now forgotten (row C3, `rob_stamp_age`), the stamp
