@@ -827,8 +827,9 @@ is chosen in the cycle before the slot starts, in this order:
 
 #. the scheduled cell named by the plane's calendar entry for the slot
 #. a keepalive that is due while the plane's receiver is quiet
-#. a control cell from rsf_crd that may use the plane, if credit data has
-   passed it in the last seven slots in a row
+#. a control cell from rsf_crd that may use the plane, if it pays a refresh
+   owed to its peer or credit data has passed it in the last seven slots in
+   a row
 #. the next cell of the credit packet in progress
 #. a control cell from rsf_crd that may use the plane
 #. a keepalive that is due
@@ -840,6 +841,13 @@ under full load control cells take at least one slot in eight and wait at
 most seven such slots. We let data go first because rsf_crd has a control
 cell ready for nearly every third slot under load, and with control first
 ``top_throughput`` delivered 3.5 Gb/s instead of 4.6 Gb/s.
+
+One slot in eight of a single plane cannot reach fifteen peers within
+``REFRESH``, so refreshes are owed. Every refresh tick and the end of the
+quiet period mark every enabled peer owed, rsf_crd picks owed peers first
+(round robin among them), and a cell picked as owed goes in the next slot
+of its plane and pays its peer off. With 16 endpoints and ``REFRESH`` 320
+the owed cells take about one slot in four under full load.
 
 When the active plane mask takes out a plane that is up, the endpoint owes
 every enabled peer one close cell on that plane. A plane out of the active
