@@ -98,14 +98,14 @@ this release's changes. Not run on this release's RTL: `make campaign`,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.72 to 4.84 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.82 Gb/s and is below 4 Gb/s in 64 of 360 windows | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.82 to 4.89 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.68 Gb/s and is below 4 Gb/s in 23 of 360 windows | `make test` |
 | 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.67 Gb/s into the sink | `make test` |
-| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 5.1% | `make test` |
+| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.2% | `make test` |
 | Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
 | The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 5,375 cycles (missed). Over 2,048-cycle windows, printed for comparison, 4,031 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 4,992 cycles (missed) | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 15,935 cycles (missed) | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 4,607 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,903 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 2,880 cycles | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 6,015 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
@@ -113,7 +113,7 @@ this release's changes. Not run on this release's RTL: `make campaign`,
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.5% of lines (2,069 of 2,079), 85.4% of branches (55,992 of 65,571, missed), 20 of 23 cover points hit (missed) | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 22,975 bits protected. Unprotected with a reason: 12,986 data-path, 4,982 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,744 bits protected. Unprotected with a reason: 12,986 data-path, 5,762 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 231,701 cells and 46,346 flip-flops on this release's RTL. rsf_crd 66,082, rsf_spr 42,873, rsf_rob 41,866, rsf_ing 37,590, rsf_rsm 29,153, rsf_csr 10,448, rsf_cal 3,272, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (199,040 cells and 37,624 flip-flops on the RTL before this release's changes) | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.1 ns on the RTL before this release's changes (256,844 cells after repair, total negative slack -23,516 ns), worst in rsf_rob. Per unit: rsf_rob -14.1, rsf_csr -10.8, rsf_ing -8.9, rsf_rsm -7.6, rsf_crd -7.6, rsf_spr -3.7, rsf_sm -3.4, rsf_cal +0.1 ns. Not run on this release's RTL | `make synth` |
@@ -144,10 +144,11 @@ there without failing it.
   `make synth RSF_TOP=<unit>` showed that unit slack moves by about 3 ns
   between runs from placement alone. `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. On this release's RTL `top_plane_kill` reads 5,375 cycles,
-  `top_link_kill` 4,992 and `top_sched_plane_loss` 15,935 against 4,096
-  (`make test` seeds, one build, single runs). At seeds 1 and 2 they read
-  8,575 and 8,319, 3,072 and 3,072, and 6,015 and 3,839. The previous
+  two attempts. On this release's RTL `top_plane_kill` reads 4,607 cycles,
+  `top_link_kill` 2,880 and `top_sched_plane_loss` 6,015 against 4,096
+  (`make test` seeds, one build, single runs). The RTL before the owed
+  refresh and the destination peer word read 5,375, 4,992 and 15,935 there, and 8,575 and 8,319, 3,072 and 3,072,
+  and 6,015 and 3,839 at seeds 1 and 2. The previous
   release's RTL with its own testbench reads 6,399 for
   `top_sched_plane_loss` at seed 139 and 5,055 and 6,015 at seeds 1 and 2,
   so its jump at seed 139 is the traffic and not a slower recovery. A trace
@@ -160,7 +161,7 @@ there without failing it.
   endpoint delivers 2.9 to 3.9 Gb/s on three healthy planes.
 
   Traces of `top_plane_kill` (seed 113) and `top_link_kill` (seed 130) on
-  this RTL give the rest of the time. After a plane kill the planes go down
+  that RTL give the rest of the time. After a plane kill the planes go down
   886 to 1,031 cycles later, and the windows stop at their first cell lost
   in the plane until then, because the loss rule still waits for a plane
   that is up here. Once it is down every gap is skipped at the first
@@ -172,10 +173,12 @@ there without failing it.
   receive mask 461, 595 and 840 cycles later. Each cell sent toward ep2 on
   the dead link until then costs its packet, so ep2 delivers nearly nothing
   from about 500 to 2,400 cycles after the kill. Under full load every
-  endpoint sends about one control cell per 128 cycles, because the cell is
-  offered on one plane of its rotation and waits out seven data slots of
-  that plane. So three peers get the new mask one after another, and
-  grants come back at the same pace. Counting the data slots of every
+  endpoint sent about one control cell per 128 cycles there, because the
+  cell was offered on one plane of its rotation and waited out seven data
+  slots of that plane. So three peers got the new mask one after another,
+  and grants came back at the same pace. This release sends a peer's owed
+  refresh ahead of data, which is the likely reason for the better figures
+  (not traced). Counting the data slots of every
   plane toward the wait, tried on a scratch build, did not make the figures
   better (8,511, 4,864 and 10,111 at the `make test` seeds, and mostly
   worse at seeds 1 and 2). Neither did a `KA_TIMEOUT` of 512 cycles, which
@@ -183,12 +186,12 @@ there without failing it.
   10,815 for `top_plane_kill` at seeds 1 and 2. Three planes carry about 4.8 Gb/s per endpoint
   on average, but over 1,024-cycle windows the slowest endpoint falls
   below 4 Gb/s without a kill
-  (`top_throughput`, 64 of 360 windows on this RTL), because reassembly
+  (`top_throughput`, 23 of 360 windows on this RTL and 64 on the RTL before the owed refresh and the destination peer word), because reassembly
   delivers whole packets and one 1,500-byte packet is 0.75 Gb/s of such a
   window. The tests judge recovery over 1,024-cycle windows held for 2,048
   cycles and print the figure over 2,048-cycle windows for comparison
-  (4,031 cycles for `top_plane_kill`). All three tests are listed in
-  `dv/known_failures.list`.
+  (3,903 cycles for `top_plane_kill`). `top_plane_kill` and
+  `top_sched_plane_loss` are listed in `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
@@ -338,14 +341,13 @@ there without failing it.
   previous release's RTL). The control receive queue no longer overflows in
   `top_flush_ctl_burst` or `top_ctl_flood`, but both still fail.
   `top_flush_ctl_burst` no longer loses packets toward ep1 to ep3 and
-  passes at seed 2. At seeds 180 and 1 no cell from ep0 reaches ep3 for
+  passes at seeds 1 and 2. At seed 180 no cell from ep0 reaches ep3 for
   2,052 cycles while packets wait for it, just over the test's limit of
-  2,048, and both stalls fall inside the flush walk of the lost peer, so
-  the walk's hold on `crd_upd_ready` is the likely reason. That was not
-  checked. `top_ctl_flood` stops on the watchdog at cycle 300,000 with 230
-  to 289 packets outstanding at seeds 181, 1 and 2, after the peer loss
-  phase, and the RTL before the owed refresh stops at the same point. Its
-  cause is not traced.
+  2,048, during the flush walk of the lost peer, so the walk's hold on
+  `crd_upd_ready` is the likely reason. That was not checked.
+  `top_ctl_flood` stops on the watchdog at cycle 300,000 with 225 packets
+  outstanding at seed 181, after the peer loss phase, and the RTL before the owed refresh and the destination peer word
+  stops at the same point. Its cause is not traced.
 - The destination pipeline of rsf_crd now keeps the four windows of a peer
   in one table word as well, so a control cell costs it one slot whatever
   the number of its request lanes (`crd_dst_burst`, which fails on the
@@ -354,17 +356,15 @@ there without failing it.
   write, in order, because a control cell can change four windows at once.
 - A control cell to a peer whose refresh is owed now goes ahead of credit
   data in the next slot of its plane, because with 16 endpoints one slot in
-  eight of a plane cannot reach every peer within `REFRESH`. The interface
-  specification (Plane selection) still lets data pass every control cell
-  seven times, and its figure of one slot in eight for control holds only
-  for the other cells. Under full load the owed cells of fifteen peers take
-  about one slot in four (`crd_refresh_load`, `REFRESH` 320, widest gap 292
-  cycles). `top_throughput` at seed 103 delivered 4.78 to 4.90 Gb/s per
-  endpoint with 5.92% control cells on this RTL, in a single run outside
-  the release figures above. Three crd unit tests fail at their listed
-  seeds since the change and pass at seeds 1 to 4 (`crd_idle_reclaim`,
-  `crd_every_cycle`, `crd_flush_lanes`). Their reasons are in
-  `dv/known_failures.list`, and none is traced.
+  eight of a plane cannot reach every peer within `REFRESH` (Plane
+  selection). Under full load the owed cells of fifteen peers take about
+  one slot in four (`crd_refresh_load`, `REFRESH` 320, widest gap 292
+  cycles). `crd_mask_epoch` fails at its seed on this RTL with a
+  best-effort grant made while a guaranteed window has been ready for 79
+  cycles, over the unit's limit of 64. The RTL before the owed refresh and the destination peer word passes at
+  that seed but fails the same check at seeds 2 and 5, and at seed 7 it
+  offers a control cell on a plane outside the active set. Neither case is
+  traced.
 - The design review of the plane join handshake and the restart stamp rule
   (`doc/design_review.rst`, rows C3 to C6) found four cases. Stamps older
   than 2^22 cycles are now forgotten (row C3, `rob_stamp_age`), the stamp
