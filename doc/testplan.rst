@@ -288,6 +288,26 @@ window model.
        the model allowed that long must be answered ok, and every control
        cell delivered must give its peer update.
      - ``crd_ctl_burst``
+   * - Fifteen peers send a control cell every 62 to 78 cycles for 12,000
+       cycles from the end of reset, so the syncs of all 60 windows are taken
+       at the full rate too. Every flow keeps packets queued, so the cells
+       carry four request lanes whose ``next_seq`` moves as cells are sent.
+       No control cell may be lost (each one delivered gives its peer
+       update, and no queue overflows), and after the peers fall silent every
+       window whose last request was not a sync must show that request's
+       ``next_seq`` in its window update. At least 200 cycles see four control
+       cells in 18, at least 1,000 cells carry four lanes, and at least 500
+       lanes change ``next_seq``.
+     - ``crd_dst_burst``
+   * - Sixteen endpoints, ``REFRESH`` 320, and every flow backlogged. Control
+       cells are taken as the plane selector takes them under full credit
+       load: in a slot of the offered plane, once data has passed the cell
+       in seven such slots, or at once when it is flagged as an owed
+       refresh. For 40 refresh periods every one of the fifteen peers must
+       get a control cell at least every ``REFRESH`` cycles. The assertion
+       ``a_refresh_offered`` checks every unit and top test for a peer that
+       is offered no control cell for ``REFRESH`` plus 512 cycles.
+     - ``crd_refresh_load``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.
      - ``ing_basic``

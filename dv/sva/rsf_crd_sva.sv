@@ -8,7 +8,9 @@ module rsf_crd_sva #(
     parameter int WIN_W   = 6,
     parameter int EP_W    = 4,
     parameter int VOQ_W   = 6,
-    parameter int WORD_W  = 88,
+    parameter int WIN_BITS = 89,
+    parameter int CLASSES = 4,
+    parameter int WORD_W  = CLASSES * WIN_BITS,
     parameter int RAM_W   = 56,
     parameter int GO_LAT  = 4
 ) (
@@ -21,6 +23,12 @@ module rsf_crd_sva #(
     input logic              crd_ctl_valid,
     input logic [  EP_W-1:0] crd_ctl_peer,
     input logic              spr_ctl_ready,
+
+    // refresh toward every peer
+    input logic              run,
+    input logic [      15:0] csr_refresh,
+    input logic [       3:0] plane_active,
+    input logic [(1<<EP_W)-1:0] peer_enabled,
     input logic [      63:0] crd_voq_elig,
     input logic              crd_quiet,
     input logic              crd_sync_valid,
@@ -42,11 +50,14 @@ module rsf_crd_sva #(
     input logic [ RES_W-1:0] reserved,
     input logic              sync_busy,
     input logic              s3_write,
-    input logic [ WIN_W-1:0] s3_idx,
+    input logic [  EP_W-1:0] s3_idx,
     input logic [WORD_W-1:0] s3_word,
     input logic              s1_check,
     input logic [       1:0] ram_double,
-    input logic [ RAM_W-1:0] grant_mem [NUM_WIN],
+    input logic [ RAM_W-1:0] grant_mem0 [NUM_WIN/CLASSES],
+    input logic [ RAM_W-1:0] grant_mem1 [NUM_WIN/CLASSES],
+    input logic [ RAM_W-1:0] grant_mem2 [NUM_WIN/CLASSES],
+    input logic [ RAM_W-1:0] grant_mem3 [NUM_WIN/CLASSES],
 
     // queues that have no backpressure
     input logic ing_overflow,
@@ -68,17 +79,26 @@ module rsf_crd_sva #(
 
   assign space = CreditCells - int'(csr_sched_part);
 
-  // Window words as the next read will see them: the RAM, or the word being
-  // written this cycle.
+  // Window words as the next read will see them: the RAM, or the peer word
+  // being written this cycle. The grant part of class c is in grant_mem<c>.
+  function automatic logic [RAM_W-1:0] grant_part(int w);
+    case (w % CLASSES)
+      0: return grant_mem0[w/CLASSES];
+      1: return grant_mem1[w/CLASSES];
+      2: return grant_mem2[w/CLASSES];
+      default: return grant_mem3[w/CLASSES];
+    endcase
+  endfunction
+
   always_comb begin
     held_sum = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
-      if (s3_write && s3_idx == WIN_W'(w)) begin
-        word_limit[w] = s3_word[0+:SEQ_W];
-        word_freed[w] = s3_word[SEQ_W+:SEQ_W];
+      if (s3_write && s3_idx == EP_W'(w / CLASSES)) begin
+        word_limit[w] = s3_word[(w%CLASSES)*WIN_BITS+:SEQ_W];
+        word_freed[w] = s3_word[(w%CLASSES)*WIN_BITS+SEQ_W+:SEQ_W];
       end else begin
-        word_limit[w] = grant_mem[w][0+:SEQ_W];
-        word_freed[w] = grant_mem[w][SEQ_W+:SEQ_W];
+        word_limit[w] = grant_part(w)[0+:SEQ_W];
+        word_freed[w] = grant_part(w)[SEQ_W+:SEQ_W];
       end
       held_sum += int'(SEQ_W'(word_limit[w] - word_freed[w]));
     end
@@ -93,16 +113,19 @@ module rsf_crd_sva #(
   end
 
   // Every write of a synced window keeps limit - freed within the window.
-  a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s3_write && s3_word[27]) |-> (SEQ_W'(s3_word[0+:SEQ_W] - s3_word[SEQ_W+:SEQ_W]) <= SEQ_W'(Window)))
-  else
-    $error(
-        "rsf_crd window %0d written with limit %0d freed %0d",
-        s3_idx,
-        s3_word[0+:SEQ_W],
-        s3_word[SEQ_W+:SEQ_W]
-    );
+  for (genvar c = 0; c < CLASSES; c++) begin : g_bound
+    a_window_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (s3_write && s3_word[c*WIN_BITS+27]) |->
+        (SEQ_W'(s3_word[c*WIN_BITS+:SEQ_W] - s3_word[c*WIN_BITS+SEQ_W+:SEQ_W]) <= SEQ_W'(Window)))
+    else
+      $error(
+          "rsf_crd window %0d written with limit %0d freed %0d",
+          s3_idx * CLASSES + c,
+          s3_word[c*WIN_BITS+:SEQ_W],
+          s3_word[c*WIN_BITS+SEQ_W+:SEQ_W]
+      );
+  end
 
   // The scan after reset writes its last words three cycles after it ends.
   // The scan after a disable drops every window's reservation in s2 like any
@@ -206,6 +229,48 @@ module rsf_crd_sva #(
         upd_peer
     );
 
+  // Cycles each enabled peer has gone without a control cell offered to it,
+  // counted while some plane is active. A refresh tick, every REFRESH - 63
+  // cycles, makes every peer owed at once, and the owed cells of the other
+  // fifteen peers and the offer in hand can go first. Each of them needs at
+  // most 32 cycles for its lane reads and the next slot of its plane, so we
+  // allow REFRESH plus 16 * 32 cycles. A write of REFRESH starts every count
+  // again, because a gap that began under a longer period is no error. The
+  // bound lags REFRESH by a cycle, so the write cycle itself is judged
+  // against the old period.
+  localparam int RefreshMargin = 512;
+
+  int unsigned       unoffered_q[1<<EP_W];
+  logic        [15:0] refresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < (1 << EP_W); k++) unoffered_q[k] <= 0;
+      refresh_q <= '0;
+    end else begin
+      refresh_q <= csr_refresh;
+      for (int k = 0; k < (1 << EP_W); k++) begin
+        if (!run || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)) ||
+            csr_refresh != refresh_q)
+          unoffered_q[k] <= 0;
+        else if (plane_active != '0) unoffered_q[k] <= unoffered_q[k] + 1;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < (1 << EP_W); k++) begin : g_refresh
+    a_refresh_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unoffered_q[k] <= int'(refresh_q) + RefreshMargin)
+    else
+      $error(
+          "rsf_crd offered peer %0d no control cell for %0d cycles, REFRESH %0d",
+          k,
+          unoffered_q[k],
+          refresh_q
+      );
+  end
+
   a_quiet_no_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
       crd_quiet && $past(crd_quiet) |-> (crd_voq_elig == '0))
@@ -223,6 +288,10 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .crd_ctl_valid     (crd_ctl_valid),
     .crd_ctl_peer      (crd_ctl_peer),
     .spr_ctl_ready     (spr_ctl_ready),
+    .run               (run),
+    .csr_refresh       (csr_refresh),
+    .plane_active      (spr_plane_active),
+    .peer_enabled      (u_msg.peer_enabled),
     .crd_voq_elig      (crd_voq_elig),
     .crd_quiet         (crd_quiet),
     .crd_sync_valid    (crd_sync_valid),
@@ -244,7 +313,10 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .s3_word           (u_dst.s3_word),
     .s1_check          (u_dst.u_table.check),
     .ram_double        (u_dst.ram_double),
-    .grant_mem         (u_dst.u_table.u_low.mem_q),
+    .grant_mem0        (u_dst.u_table.u_low.mem_q),
+    .grant_mem1        (u_dst.u_table.g_high[2].u_high.mem_q),
+    .grant_mem2        (u_dst.u_table.g_high[4].u_high.mem_q),
+    .grant_mem3        (u_dst.u_table.g_high[6].u_high.mem_q),
     .ing_overflow      (ing_overflow),
     .rx_overflow       (rx_overflow),
     .free_overflow     (free_overflow),
