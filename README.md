@@ -354,6 +354,10 @@ there without failing it.
   previous release's RTL with an overflow of the control receive queue).
   Window updates and syncs to rob can now leave a few cycles after the
   write, in order, because a control cell can change four windows at once.
+- The lane-table read of `rtl/crd/rsf_crd_dst_out.v` repeats the one of
+  `rtl/crd/rsf_crd_src_out.v` (about 24 lines), and the new unit test
+  `crd_dst_burst` repeats the peer drivers of `crd_ctl_burst`. Both should
+  become shared code, which was not done in this release.
 - A control cell to a peer whose refresh is owed now goes ahead of credit
   data in the next slot of its plane, because with 16 endpoints one slot in
   eight of a plane cannot reach every peer within `REFRESH` (Plane
