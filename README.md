@@ -115,8 +115,8 @@ this release's changes. Not run on this release's RTL: `make campaign`,
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.5% of lines (2,069 of 2,079), 85.4% of branches (55,992 of 65,571, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,744 bits protected. Unprotected with a reason: 12,986 data-path, 5,762 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 231,701 cells and 46,346 flip-flops on this release's RTL. rsf_crd 66,082, rsf_spr 42,873, rsf_rob 41,866, rsf_ing 37,590, rsf_rsm 29,153, rsf_csr 10,448, rsf_cal 3,272, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (199,040 cells and 37,624 flip-flops on the RTL before this release's changes) | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.1 ns on the RTL before this release's changes (256,844 cells after repair, total negative slack -23,516 ns), worst in rsf_rob. Per unit: rsf_rob -14.1, rsf_csr -10.8, rsf_ing -8.9, rsf_rsm -7.6, rsf_crd -7.6, rsf_spr -3.7, rsf_sm -3.4, rsf_cal +0.1 ns. Not run on this release's RTL | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 277,537 cells and 57,954 flip-flops on this release's RTL. rsf_crd 109,758, rsf_spr 44,210, rsf_rob 41,993, rsf_ing 37,220, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,241, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (231,701 cells and 46,346 flip-flops on the RTL before the destination peer word and the owed refresh) | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on the RTL before the destination peer word and the owed refresh (302,981 cells after repair, total negative slack -21,910 ns), worst in rsf_rob. Per unit: rsf_rob -14.3, rsf_csr -11.6, rsf_ing -10.8, rsf_crd -8.9, rsf_rsm -7.2, rsf_spr -4.3, rsf_sm -3.4, rsf_cal -0.5 ns. Not run on this release's RTL | `make synth` |
 
 ## Known issues
 
@@ -126,20 +126,23 @@ there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
   described in the history of this list. The Yosys part of `make synth` on
-  this release's RTL gives 231,701 cells and 46,346 flip-flops before
-  repair, against 150,000 and 20,000. rsf_crd grew from 32,388 to 66,082
-  cells, because the source table now holds one word of four flows per
-  peer. Its 16-word tables fall below the RAM wrapper's size for a macro,
-  so the source table and the request lane tables are now flip-flops (about
-  7,000 bits), and the compute stage has four copies of the flow rules. The
-  table split that "Accesses per cycle" in `doc/architecture.rst` names, or
-  macros for these tables, would win most of that back. rsf_crd, rsf_spr
-  (42,873) and rsf_rob (41,866) are over the unit limit of 40,000. The
-  timing part of `make synth`, run on the RTL before this release's
-  changes, gave -14.1 ns after repair (256,844 cells, total negative slack
-  -23,516 ns), worst in the parity register of a pipeline stage of the
-  resequencer (`u_rob/u_pipe`), then a drop counter of rsf_csr (-10.8 ns)
-  and the VOQ update register of rsf_ing (-8.9 ns). It was not run on this
+  this release's RTL gives 277,537 cells and 57,954 flip-flops before
+  repair, against 150,000 and 20,000. rsf_crd grew from 32,388 to 109,758
+  cells (25,497 flip-flops), because the source and destination tables now
+  hold one word of four flows per peer. Their 16-word tables fall below the
+  RAM wrapper's size for a macro, so they are flip-flops, and each compute
+  stage has four copies of the flow rules. The table split that "Accesses
+  per cycle" in `doc/architecture.rst` names, or macros for these tables,
+  would win most of that back. rsf_crd, rsf_spr (44,210), rsf_rob (41,993)
+  are over the unit limit of 40,000, then rsf_ing 37,220, rsf_rsm 30,250,
+  rsf_csr 10,448, rsf_cal 3,241 and rsf_sm 412. The timing part of
+  `make synth`, run on the RTL before the destination peer word and the
+  owed refresh, gave -14.3 ns after repair (302,981 cells, total negative
+  slack -21,910 ns), worst in the parity register of a pipeline stage of
+  the resequencer (`u_rob/u_pipe`), then a drop counter of rsf_csr
+  (-11.6 ns), the cell buffer macros of rsf_ing (-10.8 ns), rsf_crd
+  (-8.9 ns), rsf_rsm (-7.2 ns), rsf_spr (-4.3 ns), rsf_sm (-3.4 ns) and
+  rsf_cal (-0.5 ns). It was not run on this
   release's RTL. Earlier runs of single units with
   `make synth RSF_TOP=<unit>` showed that unit slack moves by about 3 ns
   between runs from placement alone. `make pnr` has not been run.
