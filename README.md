@@ -87,14 +87,12 @@ Every figure names the make target that measured it. Targets are those of
 the requirements. This release's figures come from one `.ci/run` on a clean
 clone of its RTL (lint, elab, six proofs, `make test`, coverage and the CI
 rows of the deliberate test bugs) and from single runs of the recovery and
-throughput tests on a build of the same RTL. Later commits changed only the
-testbench (shared tasks of the plane join, control burst and rob unit tests,
-and the harness's endpoint reset timing), the lists and the documents, and
-the tests those changes touch were run again. The Yosys part of
-`make synth` ran on this release's RTL and its timing part on the RTL before
-this release's changes. Not run on this release's RTL: `make campaign`,
-`make faultsim`, `make model`, `make gls` and the timing part of
-`make synth`.
+throughput tests at their `make test` seeds on a build of the same RTL.
+Later commits changed only the documents. The Yosys part of `make synth`
+ran on this release's RTL and its timing part on the RTL before the
+destination peer word and the owed refresh. Not run on this release's RTL:
+`make campaign`, `make faultsim`, `make model`, `make gls` and the timing
+part of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
