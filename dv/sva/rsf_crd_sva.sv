@@ -28,6 +28,7 @@ module rsf_crd_sva #(
     input logic              run,
     input logic [      15:0] csr_refresh,
     input logic [       3:0] plane_active,
+    input logic              sm_kill,
     input logic [(1<<EP_W)-1:0] peer_enabled,
     input logic [      63:0] crd_voq_elig,
     input logic              crd_quiet,
@@ -230,7 +231,8 @@ module rsf_crd_sva #(
     );
 
   // Cycles each enabled peer has gone without a control cell offered to it,
-  // counted while some plane is active. A refresh tick, every REFRESH - 63
+  // counted while some plane is active and the safety monitor lets the
+  // endpoint send. A refresh tick, every REFRESH - 63
   // cycles, makes every peer owed at once, and the owed cells of the other
   // fifteen peers and the offer in hand can go first. Each of them needs at
   // most 32 cycles for its lane reads and the next slot of its plane, so we
@@ -250,7 +252,7 @@ module rsf_crd_sva #(
     end else begin
       refresh_q <= csr_refresh;
       for (int k = 0; k < (1 << EP_W); k++) begin
-        if (!run || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)) ||
+        if (!run || sm_kill || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)) ||
             csr_refresh != refresh_q)
           unoffered_q[k] <= 0;
         else if (plane_active != '0) unoffered_q[k] <= unoffered_q[k] + 1;
@@ -291,6 +293,7 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .run               (run),
     .csr_refresh       (csr_refresh),
     .plane_active      (spr_plane_active),
+    .sm_kill           (sm_kill),
     .peer_enabled      (u_msg.peer_enabled),
     .crd_voq_elig      (crd_voq_elig),
     .crd_quiet         (crd_quiet),
