@@ -110,7 +110,7 @@ part of `make synth`.
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.5% of lines (2,069 of 2,079), 85.4% of branches (55,992 of 65,571, missed), 20 of 23 cover points hit (missed) | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (2,150 of 2,165), 85.9% of branches (61,223 of 71,267, missed), 20 of 23 cover points hit (missed). Measured before the refresh check was told of the safety monitor, so `top_ram_fault` left no data | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,744 bits protected. Unprotected with a reason: 12,986 data-path, 5,762 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 277,537 cells and 57,954 flip-flops on this release's RTL. rsf_crd 109,758, rsf_spr 44,210, rsf_rob 41,993, rsf_ing 37,220, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,241, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (231,701 cells and 46,346 flip-flops on the RTL before the destination peer word and the owed refresh) | `make synth` |
@@ -430,7 +430,7 @@ there without failing it.
   by the block's constants with no parameter to shrink them. The free map is
   checked at 128 cells and only to depth 20 since it gained a free count,
   and ownership is promised only up to the first double free (a fault).
-- Coverage misses its target: 85.4% of branches against 90%, and three
+- Coverage misses its target: 85.9% of branches against 90%, and three
   cover points are never hit (`cp_grant_resync`, `cp_restart_announced`,
   `cp_sync_request`). They read control-cell fields in the plane model, and
   an earlier run did see the sync request and the resync grant, so the cover
