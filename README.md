@@ -88,7 +88,11 @@ the requirements. This release's figures come from one `.ci/run` on a clean
 clone of its RTL (lint, elab, six proofs, `make test`, coverage and the CI
 rows of the deliberate test bugs) and from single runs of the recovery and
 throughput tests at their `make test` seeds on a build of the same RTL.
-Later commits changed only the documents. The Yosys part of `make synth`
+That run failed only `top_ram_fault`, where the new refresh check of the
+credit unit counted while the safety monitor held the endpoint silent. The
+check was then told of the monitor, and `top_ram_fault`, `top_smoke` and
+five crd unit tests were run again and pass. Later commits changed only
+the documents. The Yosys part of `make synth`
 ran on this release's RTL and its timing part on the RTL before the
 destination peer word and the owed refresh. Not run on this release's RTL:
 `make campaign`, `make faultsim`, `make model`, `make gls` and the timing
@@ -442,10 +446,11 @@ there without failing it.
 - Deliberate test bugs: 30 rows are in `dv/mutants/mutants.tsv`. Four
   were drawn on the previous release, two on rsf_ing against its unit test
   `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
-  `top_link_loss`. This release moved the lines of M010, M015, M016 and
-  M028 to follow edits, and M016 now names the elig compare of one class in
-  the reworked `rsf_crd_src_out`. The CI rows were run by `.ci/run` on this
-  release's RTL, 27 killed and M030 waived. Every row that ran is caught by its test except M030, a
+  `top_link_loss`. This release moved the lines of M010, M015, M036 and the
+  destination rows M030 to M032 to follow edits, and M014 now names the
+  update valid of the new `rsf_crd_dst_out`. The CI rows were run by
+  `.ci/run` on this release's RTL, four at a time, 27 killed and M030
+  waived. Every row that ran is caught by its test except M030, a
   push of a window onto the grant scheduler's active list that only saves
   one or two cycles, which is waived with its reason in
   `dv/mutants/waivers.tsv`. The ing rows M033 and M034 are killed by `ing_basic`. M035
