@@ -22,7 +22,10 @@ module rsf_crd_sva #(
     input logic              crd_go_done,
     input logic              crd_ctl_valid,
     input logic [  EP_W-1:0] crd_ctl_peer,
+    input logic [       3:0] crd_ctl_plane_mask,
     input logic              spr_ctl_ready,
+    input logic [       3:0] tx_credit_wait,
+    input logic [(4<<EP_W)-1:0] peer_rx_mask,
 
     // refresh toward every peer
     input logic              run,
@@ -236,10 +239,12 @@ module rsf_crd_sva #(
   // cycles, makes every peer owed at once, and the owed cells of the other
   // fifteen peers and the offer in hand can go first. Each of them needs at
   // most 32 cycles for its lane reads and the next slot of its plane, so we
-  // allow REFRESH plus 16 * 32 cycles. A write of REFRESH starts every count
-  // again, because a gap that began under a longer period is no error. The
-  // bound lags REFRESH by a cycle, so the write cycle itself is judged
-  // against the old period.
+  // allow REFRESH plus 16 * 32 cycles. An owed cell takes about 18 cycles in
+  // practice, which leaves room for the one offer that waits up to 64 cycles
+  // on a plane whose link has just died, until rsf_spr reports the wait. A
+  // write of REFRESH starts every count again, because a gap that began under
+  // a longer period is no error. The bound lags REFRESH by a cycle, so the
+  // write cycle itself is judged against the old period.
   localparam int RefreshMargin = 512;
 
   int unsigned       unoffered_q[1<<EP_W];
@@ -273,6 +278,34 @@ module rsf_crd_sva #(
       );
   end
 
+  // An offer resting only on planes that wait for a link credit, or that
+  // the peer cannot hear, must move within two cycles when another plane it
+  // may use has a credit.
+  logic [3:0] offer_reach;
+  logic [3:0] offer_ready;
+  logic [1:0] offer_stuck_q;
+
+  assign offer_reach = ((peer_rx_mask[crd_ctl_peer*4+:4] & plane_active) != '0) ?
+                       (peer_rx_mask[crd_ctl_peer*4+:4] & plane_active) : plane_active;
+  assign offer_ready = offer_reach & ~tx_credit_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_stuck_q <= '0;
+    else if (!crd_ctl_valid || offer_ready == '0 || (crd_ctl_plane_mask & offer_ready) != '0)
+      offer_stuck_q <= '0;
+    else if (offer_stuck_q != 2'd3) offer_stuck_q <= offer_stuck_q + 2'd1;
+  end
+
+  a_offer_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_stuck_q <= 2'd2)
+  else
+    $error(
+        "rsf_crd kept the offer to peer %0d on planes %b while planes %b could take it",
+        crd_ctl_peer,
+        crd_ctl_plane_mask,
+        offer_ready
+    );
+
   a_quiet_no_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
       crd_quiet && $past(crd_quiet) |-> (crd_voq_elig == '0))
@@ -289,7 +322,10 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .crd_go_done       (crd_go_done),
     .crd_ctl_valid     (crd_ctl_valid),
     .crd_ctl_peer      (crd_ctl_peer),
+    .crd_ctl_plane_mask(crd_ctl_plane_mask),
     .spr_ctl_ready     (spr_ctl_ready),
+    .tx_credit_wait    (spr_tx_credit_wait),
+    .peer_rx_mask      (u_msg.peer_rx_mask_q),
     .run               (run),
     .csr_refresh       (csr_refresh),
     .plane_active      (spr_plane_active),

@@ -43,6 +43,7 @@ module rsf_crd (
     spr_ctl_rx_payload,
     spr_plane_rx_mask,
     spr_plane_active,
+    spr_tx_credit_wait,
     crd_quiet,
     crd_ctl_valid,
     crd_ctl_peer,
@@ -131,6 +132,7 @@ module rsf_crd (
   input wire [RSF_CTL_BODY_W-1:0] spr_ctl_rx_payload;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_rx_mask;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_active;
+  input wire [RSF_NUM_PLANES-1:0] spr_tx_credit_wait;
   output wire crd_quiet;
   output wire crd_ctl_valid;
   output wire [RSF_EP_W-1:0] crd_ctl_peer;
@@ -471,6 +473,7 @@ module rsf_crd (
       .csr_quiet           (csr_quiet),
       .spr_plane_rx_mask   (spr_plane_rx_mask),
       .spr_plane_active    (spr_plane_active),
+      .spr_tx_credit_wait  (spr_tx_credit_wait),
       .spr_ctl_rx_valid    (spr_ctl_rx_valid),
       .spr_ctl_rx_src      (spr_ctl_rx_src),
       .spr_ctl_rx_seq      (spr_ctl_rx_seq),

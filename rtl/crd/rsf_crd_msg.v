@@ -19,6 +19,7 @@ module rsf_crd_msg (
     csr_quiet,
     spr_plane_rx_mask,
     spr_plane_active,
+    spr_tx_credit_wait,
     spr_ctl_rx_valid,
     spr_ctl_rx_src,
     spr_ctl_rx_seq,
@@ -97,6 +98,7 @@ module rsf_crd_msg (
   input wire [RSF_TMO_W-1:0] csr_quiet;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_rx_mask;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_active;
+  input wire [RSF_NUM_PLANES-1:0] spr_tx_credit_wait;
   input wire spr_ctl_rx_valid;
   input wire [RSF_EP_W-1:0] spr_ctl_rx_src;
   input wire [RSF_SEQ_W-1:0] spr_ctl_rx_seq;
@@ -182,12 +184,14 @@ module rsf_crd_msg (
   wire [                 RSF_EP_W-1:0] offer_peer;
   wire [           RSF_NUM_PLANES-1:0] offer_planes;
   wire [           RSF_NUM_PLANES-1:0] offer_peer_mask;
+  wire [           RSF_NUM_PLANES-1:0] offer_reach;
   wire [           RSF_NUM_PLANES-1:0] offer_usable;
   wire [                          2:0] offer_step;
   wire [                    BodyW-1:0] body_q;
   reg  [                    BodyW-1:0] body_d;
   wire [           RSF_NUM_PLANES-1:0] pick_planes;
   wire [           RSF_NUM_PLANES-1:0] pick_peer_mask;
+  wire [           RSF_NUM_PLANES-1:0] pick_reach;
   wire [           RSF_NUM_PLANES-1:0] pick_usable;
   reg  [           RSF_NUM_PLANES-1:0] pick_one;
   wire [              RSF_PLANE_W-1:0] pick_turn;
@@ -424,10 +428,13 @@ module rsf_crd_msg (
   assign pick = pick_any && (tx_state_q == TxIdle) && !clear && !sm_kill && (run || quiet);
 
   // Control cells go on the planes both ends can use, and an announcement
-  // on the plane of its round.
+  // on the plane of its round. A plane whose transmitter waits for a link
+  // credit is passed over while another one can take the cell.
   assign pick_peer_mask = peer_rx_mask_q[pick_idx*4+:4] & spr_plane_active;
-  assign pick_usable = (pick_peer_mask != {RSF_NUM_PLANES{1'b0}}) ? pick_peer_mask :
-                       spr_plane_active;
+  assign pick_reach = (pick_peer_mask != {RSF_NUM_PLANES{1'b0}}) ? pick_peer_mask :
+                      spr_plane_active;
+  assign pick_usable = ((pick_reach & ~spr_tx_credit_wait) != {RSF_NUM_PLANES{1'b0}}) ?
+                       (pick_reach & ~spr_tx_credit_wait) : pick_reach;
   assign pick_planes = quiet ? ({{(RSF_NUM_PLANES - 1) {1'b0}}, 1'b1} << round_plane) : pick_one;
 
   // transmit state machine: read four lanes of both tables, then offer
@@ -436,11 +443,12 @@ module rsf_crd_msg (
   assign offer_planes = offer_q[3+:RSF_NUM_PLANES];
   assign offer_step = offer_q[2:0];
 
-  // Planes the offered cell may still take. An announcement keeps the plane
-  // of its round while that plane is active.
+  // planes the offered cell may still take
   assign offer_peer_mask = peer_rx_mask_q[offer_peer*4+:4] & spr_plane_active;
-  assign offer_usable = (!quiet && (offer_peer_mask != {RSF_NUM_PLANES{1'b0}})) ?
-                        offer_peer_mask : spr_plane_active;
+  assign offer_reach = (offer_peer_mask != {RSF_NUM_PLANES{1'b0}}) ? offer_peer_mask :
+                       spr_plane_active;
+  assign offer_usable = ((offer_reach & ~spr_tx_credit_wait) != {RSF_NUM_PLANES{1'b0}}) ?
+                        (offer_reach & ~spr_tx_credit_wait) : offer_reach;
 
   always @* begin
     tx_state_d = tx_state_q;
@@ -463,10 +471,10 @@ module rsf_crd_msg (
         if (taken) begin
           tx_state_d = TxIdle;
         end else if ((offer_planes & offer_usable) == {RSF_NUM_PLANES{1'b0}}) begin
-          // The plane offered went down, or the peer no longer receives on
-          // it. rsf_spr never loads a control cell on a plane outside the
-          // peer's receive mask, so the offer moves to the usable planes
-          // rather than wait until the peer takes that plane back.
+          // The planes offered went down, left the peer's receive mask or
+          // wait for a link credit. A dead link stays active until
+          // KA_TIMEOUT, so the offer moves to the usable planes rather than
+          // hold every later control cell that long.
           offer_d[3+:RSF_NUM_PLANES] = offer_usable;
         end
       end

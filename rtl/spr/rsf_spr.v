@@ -81,6 +81,7 @@ module rsf_spr (
     output wire [  3:0] spr_plane_up,
     output wire [  3:0] spr_plane_rx_mask,
     output wire [  3:0] spr_plane_active,
+    output wire [  3:0] spr_tx_credit_wait,
     output wire [  4:0] spr_drop_evt,
     output wire [  3:0] spr_tx_cell_evt,
     output wire [  3:0] spr_rx_cell_evt,
@@ -131,6 +132,7 @@ module rsf_spr (
   wire    [              Planes-1:0] tx_credit_avail;
   wire    [              Planes-1:0] tx_free;
   wire    [              Planes-1:0] tx_stall;
+  wire    [              Planes-1:0] tx_credit_wait;
   wire    [              Planes-1:0] tx_ka_due;
   wire    [    RSF_TMO_W*Planes-1:0] tx_ka_count;
   wire    [              Planes-1:0] tx_err;
@@ -289,9 +291,10 @@ module rsf_spr (
       .err  (plane_err)
   );
 
-  assign spr_plane_up      = plane_up_q;
-  assign spr_plane_active  = plane_active;
-  assign spr_plane_rx_mask = rx_mask_q;
+  assign spr_plane_up       = plane_up_q;
+  assign spr_plane_active   = plane_active;
+  assign spr_plane_rx_mask  = rx_mask_q;
+  assign spr_tx_credit_wait = tx_credit_wait;
 
   // Credit and control cells are stamped with the send time. It runs from
   // reset and is never loaded or realigned, so the stamps of one source stay
@@ -538,6 +541,7 @@ module rsf_spr (
           .tx_credit_avail(tx_credit_avail[g]),
           .tx_free        (tx_free[g]),
           .tx_stall       (tx_stall[g]),
+          .tx_credit_wait (tx_credit_wait[g]),
           .tx_ka_due      (tx_ka_due[g]),
           .tx_ka_count    (tx_ka_count[RSF_TMO_W*g+:RSF_TMO_W]),
           .tx_err         (tx_err[g])

@@ -30,6 +30,7 @@ module rsf_spr_tx (
     output wire         tx_credit_avail,
     output wire         tx_free,
     output wire         tx_stall,
+    output wire         tx_credit_wait,
     output wire         tx_ka_due,
     output wire [ 15:0] tx_ka_count,
     output wire         tx_err
@@ -55,6 +56,7 @@ module rsf_spr_tx (
   localparam [BeatW-1:0] FreeBeat = FreeBeatNum[BeatW-1:0];
   localparam [RSF_LINK_CRD_W-1:0] MaxCredits = RSF_RX_BUF_CELLS[RSF_LINK_CRD_W-1:0];
   localparam [RSF_TMO_W-1:0] TimerMax = {RSF_TMO_W{1'b1}};
+  localparam [RSF_TMO_W-1:0] CreditWaitCycles = 16'd64;
 
   wire                      busy_q;
   reg                       busy_d;
@@ -80,6 +82,7 @@ module rsf_spr_tx (
   wire [     RSF_TMO_W-1:0] stall_timer_q;
   wire [     RSF_TMO_W-1:0] stall_timer_d;
   wire                      stall_q;
+  wire                      credit_wait_q;
   wire [     RSF_TMO_W-1:0] ka_timer_q;
   wire [     RSF_TMO_W-1:0] ka_timer_d;
   wire [     RSF_TMO_W-1:0] ka_count_q;
@@ -282,19 +285,23 @@ module rsf_spr_tx (
       .err  (err_vec[4])
   );
 
+  // A healthy link returns a credit within about 14 cycles of a cell's end,
+  // so after 64 cycles without one we tell rsf_crd to keep control cells off
+  // the plane, long before KA_TIMEOUT takes it down.
   rsf_preg #(
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_stall (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (sm_latent),
       .en   (1'b1),
-      .d    (stall_timer_d >= csr_ka_timeout),
-      .q    (stall_q),
+      .d    ({stall_timer_d >= csr_ka_timeout, stall_timer_d >= CreditWaitCycles}),
+      .q    ({stall_q, credit_wait_q}),
       .err  (err_vec[8])
   );
 
   assign tx_stall = stall_q;
+  assign tx_credit_wait = credit_wait_q;
 
   // Keepalive period timer and count
   assign ka_timer_d = (load && load_keepalive) ? {RSF_TMO_W{1'b0}} :

@@ -152,6 +152,7 @@ module rsf_top (
   wire [                RSF_NUM_PLANES-1:0] spr_plane_up;
   wire [                RSF_NUM_PLANES-1:0] spr_plane_rx_mask;
   wire [                RSF_NUM_PLANES-1:0] spr_plane_active;
+  wire [                RSF_NUM_PLANES-1:0] spr_tx_credit_wait;
   wire [                 RSF_SPR_NDROP-1:0] spr_drop_evt;
   wire [                RSF_NUM_PLANES-1:0] spr_tx_cell_evt;
   wire [                RSF_NUM_PLANES-1:0] spr_rx_cell_evt;
@@ -388,6 +389,7 @@ module rsf_top (
       .spr_plane_up        (spr_plane_up),
       .spr_plane_rx_mask   (spr_plane_rx_mask),
       .spr_plane_active    (spr_plane_active),
+      .spr_tx_credit_wait  (spr_tx_credit_wait),
       .spr_drop_evt        (spr_drop_evt),
       .spr_tx_cell_evt     (spr_tx_cell_evt),
       .spr_rx_cell_evt     (spr_rx_cell_evt),
@@ -431,6 +433,7 @@ module rsf_top (
       .spr_ctl_rx_payload    (spr_ctl_rx_payload),
       .spr_plane_active      (spr_plane_active),
       .spr_plane_rx_mask     (spr_plane_rx_mask),
+      .spr_tx_credit_wait    (spr_tx_credit_wait),
       .rob_sync_ack_valid    (rob_sync_ack_valid),
       .rob_sync_ack_win      (rob_sync_ack_win),
       .rob_free_valid        (rob_free_valid),

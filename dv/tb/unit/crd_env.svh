@@ -33,6 +33,9 @@ class crd_env;
   // take control cells as rsf_spr does while credit data fills every slot
   bit loaded_planes;
   int data_passed;
+  // a plane whose transmit link died at dead_since: it takes no cell and stays active
+  int dead_plane;
+  int dead_since;
   bit verbose;
   // model the quiet period, in which the unit drops every cell but announcements
   bit quiet_drop;
@@ -215,6 +218,8 @@ class crd_env;
     plane_rate = 0;
     loaded_planes = 0;
     data_passed = 0;
+    dead_plane = -1;
+    dead_since = 0;
     verbose = $test$plusargs("verbose");
     quiet_drop = 0;
     for (int p = 0; p < RSF_NUM_EP; p++) begin
@@ -765,7 +770,8 @@ class crd_env;
         if (!peer_enabled(p)) continue;
         if (quiet_end < 0) begin
           for (int pl = 0; pl < RSF_NUM_PLANES; pl++)
-            if (plane_active[pl] && cycle - max2(last_ann[p][pl], enable_cycle) > ANN_PERIOD + 96) begin
+            if (plane_active[pl] && pl != dead_plane &&
+                cycle - max2(last_ann[p][pl], enable_cycle) > ANN_PERIOD + 96) begin
               fail($sformatf("no restart announcement to peer %0d on plane %0d for %0d cycles", p, pl,
                              cycle - max2(last_ann[p][pl], enable_cycle)));
               last_ann[p][pl] = cycle;
@@ -980,9 +986,12 @@ class crd_env;
   // period and the announcement checks assume the usual rate.
   function bit take_now();
     bit slot = 0;
+    bit [3:0] live = plane_active;
+    if (dead_plane >= 0) live[dead_plane] = 0;
+    if (dead_plane >= 0 && (vif.crd_ctl_plane_mask & live) == 0) return 0;
     if (!loaded_planes || vif.crd_quiet) return $urandom_range(99) < ready_pct;
     for (int p = 0; p < RSF_NUM_PLANES; p++)
-      if (vif.crd_ctl_plane_mask[p] && plane_active[p] && cycle % RSF_CELL_BEATS == 4 * p) slot = 1;
+      if (vif.crd_ctl_plane_mask[p] && live[p] && cycle % RSF_CELL_BEATS == 4 * p) slot = 1;
     if (!slot) return 0;
     if (vif.crd_ctl_refresh || data_passed == 7) return 1;
     data_passed++;
@@ -1037,6 +1046,8 @@ class crd_env;
     for (int v = 0; v < RSF_NUM_VOQ; v++) cond_hist[v] = {cond_hist[v][6:0], go_allowed(v)};
 
     // taking control cells
+    vif.spr_tx_credit_wait = '0;
+    if (dead_plane >= 0 && cycle - dead_since >= CREDIT_WAIT) vif.spr_tx_credit_wait[dead_plane] = 1;
     vif.spr_ctl_ready = 0;
     if (!vif.crd_ctl_valid) data_passed = 0;
     if (vif.crd_ctl_valid && !ready_prev && take_now()) begin
@@ -1242,6 +1253,7 @@ class crd_env;
     vif.spr_ctl_rx_payload = '0;
     vif.spr_plane_active = plane_active;
     vif.spr_plane_rx_mask = plane_active;
+    vif.spr_tx_credit_wait = '0;
     vif.rob_sync_ack_valid = 0;
     vif.rob_sync_ack_win = '0;
     vif.rob_free_valid = 0;

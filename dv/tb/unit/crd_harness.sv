@@ -41,6 +41,7 @@ module crd_harness (
       .spr_ctl_rx_payload    (bus.spr_ctl_rx_payload),
       .spr_plane_rx_mask     (bus.spr_plane_rx_mask),
       .spr_plane_active      (bus.spr_plane_active),
+      .spr_tx_credit_wait    (bus.spr_tx_credit_wait),
       .crd_quiet             (bus.crd_quiet),
       .crd_ctl_valid         (bus.crd_ctl_valid),
       .crd_ctl_peer          (bus.crd_ctl_peer),

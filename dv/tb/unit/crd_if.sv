@@ -39,6 +39,7 @@ interface crd_if (
   logic [495:0] spr_ctl_rx_payload;
   logic [  3:0] spr_plane_rx_mask;
   logic [  3:0] spr_plane_active;
+  logic [  3:0] spr_tx_credit_wait;
 
   // rob
   logic         rob_sync_ack_valid;

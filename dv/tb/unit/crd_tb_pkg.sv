@@ -16,6 +16,8 @@ package crd_tb_pkg;
   // Frees sent but still queued in the unit leave it a few cells short of the model.
   localparam int FREE_LAG = 4;
   localparam int RX_SPACING = 4;
+  // rsf_spr reports a transmitter waiting for a link credit after this long without one
+  localparam int CREDIT_WAIT = 64;
 
   function automatic int seq_dist(int from, int to);
     return (to - from) & SEQ_MASK;

@@ -61,6 +61,7 @@ module tb_spr_restart;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  3:0] spr_plane_rx_mask;
   logic [  3:0] spr_plane_active;
+  logic [  3:0] spr_tx_credit_wait;
   logic         spr_rx_valid;
   logic [  1:0] spr_rx_plane;
   logic [ 63:0] spr_rx_hdr;
@@ -159,6 +160,7 @@ module tb_spr_restart;
       .spr_plane_up        (spr_plane_up),
       .spr_plane_rx_mask   (spr_plane_rx_mask),
       .spr_plane_active    (spr_plane_active),
+      .spr_tx_credit_wait  (spr_tx_credit_wait),
       .spr_drop_evt        (spr_drop_evt),
       .spr_tx_cell_evt     (spr_tx_cell_evt),
       .spr_rx_cell_evt     (spr_rx_cell_evt),
