@@ -2024,14 +2024,19 @@ but if it paid, that peer would drop out of the owed order and its next
 refresh could come a whole round of owed cells late. The peer instead gets
 one more cell in its usual place. The
 offer names one plane, and rsf_spr loads a control cell only on a plane in
-the peer's receive mask. So when the offered plane goes down or leaves the
-peer's receive mask, we move the offer to the planes that are active and in
-that mask, or to every active plane when the mask shares none. An
-announcement moves only when its plane goes down. For example, when the link
-from plane 3 to endpoint 2 dies, endpoint 2 drops plane 3 from its receive
-mask, and a cell to endpoint 2 that was offered on plane 3 moves to planes 0
-to 2. Without the move it would wait until plane 3 came back, and every other
-control cell of this endpoint would wait behind it.
+the peer's receive mask that has a link credit. So when the offered plane
+goes down, leaves the peer's receive mask or its transmitter waits for a
+link credit (``spr_tx_credit_wait``, set after 64 cycles without one), we
+move the offer to the planes that are active and in that mask, or to every
+active plane when the mask shares none, leaving out waiting planes while any
+other is left. The pick leaves waiting planes out of the rotation in the same
+way. Announcements follow the same rule. For example, when the link from
+plane 3 to endpoint 2 dies, endpoint 2 drops plane 3 from its receive mask,
+and a cell to endpoint 2 that was offered on plane 3 moves to planes 0 to 2.
+When instead our own transmit link to plane 3 dies, the plane stays active
+for up to ``KA_TIMEOUT``, and a cell offered on it moves to planes 0 to 2
+about 64 cycles after the last credit. Without the move every other control
+cell of this endpoint would wait behind it for that long.
 
 The per-peer state is a small set of flops: the newest control sequence, the
 known and restarting bits, the receive mask, a 3-bit silence count, a 4-bit

@@ -612,7 +612,8 @@ cycles, and each round takes the next plane in turn (0, 1, 2, 3, 0, ...).
 Every round start whose plane is active marks one announcement pending for
 each enabled peer, and a peer has at most one pending. Pending announcements
 leave one per slot, round robin over the peers, and each goes on the plane of
-the round that is current when it is picked. With n enabled peers a peer
+the round that is current when it is picked, unless it moves off a plane that
+cannot carry it (`Plane selection`_). With n enabled peers a peer
 therefore gets an announcement about every n slots, or one per round when n
 is three or less. With 16 endpoints that is 3 or 4 in a quiet period of
 1,024 cycles, and all of them can use one plane. During the quiet period the
@@ -866,6 +867,20 @@ are active here and set in its receive mask. A control cell does too, unless
 the peer's mask shares no active plane with ours, in which case it may use any
 active plane in the mask that rsf_crd gives it. Credit cells go only on those
 planes that are also open toward the peer.
+
+A transmitter that has had no link credit for 64 cycles counts as waiting for
+one, because a healthy link returns a credit well within that time. A control
+cell passes over such a plane in its peer's rotation while another plane it
+may use is not waiting. rsf_crd offers one control cell at a time, so an
+offer whose planes have all gone down, left the peer's receive mask or begun
+to wait for a link credit moves at once to the planes it may still use. This
+holds for announcements and owed refreshes as well, and a moved owed cell goes
+in the next slot of one of its new planes. Without the move a dead link, which
+stays active for up to ``KA_TIMEOUT``, would hold every later control cell of
+the endpoint. For example, when the transmit link to plane 2 dies under
+traffic, the cell offered on plane 2 moves to planes 0, 1 and 3 about 64
+cycles after the last credit, and the cells after it rotate over those three
+planes until plane 2 is back.
 
 A plane is open toward a peer once the peer has shown that it counts the plane
 in our transmit mask, because its loss rule only waits for such planes

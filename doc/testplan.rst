@@ -270,6 +270,18 @@ window model.
        planes the peer still receives on, and it is taken once rsf_spr takes
        control cells again.
      - ``crd_offer_mask_change``
+   * - Four endpoints, ``REFRESH`` 400, every flow backlogged and control
+       cells taken as in ``crd_refresh_load``. The transmit link of a random
+       plane dies once in the quiet period and twice under traffic, and under
+       traffic its plane goes down ``KA_TIMEOUT`` later (1,024, then 2,560)
+       and comes back 400 cycles after that. rsf_spr is modelled to report
+       the link waiting for a credit 64 cycles after it died. Every peer must
+       get an announcement at least every 192 cycles in the quiet period, and
+       a control cell at least every ``REFRESH`` plus 82 cycles under
+       traffic. The assertion ``a_offer_moves`` checks in every unit and top
+       test that an offer resting only on planes that cannot take it moves
+       within two cycles when another plane can.
+     - ``crd_dead_link``
    * - Sixteen endpoints, ``REFRESH`` 360, and every peer sends a control
        cell every 100 to 300 cycles, no faster than four planes carry them.
        Packets of 16 to 32 cells are queued, two in three for one peer,

@@ -317,11 +317,6 @@ there without failing it.
   at most 64 cells and twelve packets need 108 to 384. So 8 or 9 BE packets
   still leave before the last GC packet in `top_gc_before_be`, each while
   the GC VOQ holds no credit for its next packet, which the rule allows.
-- A control cell offered on a plane that the peer drops from its receive
-  mask now moves to the planes the peer still receives on. A restart
-  announcement of the quiet period keeps the plane of its round, so one
-  whose plane stays up but leaves the peer's receive mask still waits, and
-  every later control cell waits behind it. No test makes that case.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
   unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
