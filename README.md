@@ -105,9 +105,9 @@ part of `make synth`.
 | Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.2% | `make test` |
 | Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
 | The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 4,607 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,903 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 2,880 cycles | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 6,015 cycles (missed) | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 4,479 cycles (missed). Over 2,048-cycle windows, printed for comparison, 2,623 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 4,224 cycles (missed) | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 4,607 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
@@ -149,9 +149,17 @@ there without failing it.
   `make synth RSF_TOP=<unit>` showed that unit slack moves by about 3 ns
   between runs from placement alone. `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. On this release's RTL `top_plane_kill` reads 4,607 cycles,
-  `top_link_kill` 2,880 and `top_sched_plane_loss` 6,015 against 4,096
-  (`make test` seeds, one build, single runs). The RTL before the owed
+  two attempts. On this release's RTL `top_plane_kill` reads 4,479 cycles,
+  `top_link_kill` 4,224 and `top_sched_plane_loss` 4,607 against 4,096
+  (`make test` seeds, one build, single runs). Before control cells moved
+  off a plane whose transmitter waits for a link credit they read 4,607,
+  2,880 and 6,015, and `top_link_kill` read 2,688 and 2,944 at seeds 1 and
+  2, where it now reads 3,776 and 6,016. In that test ep2's control cells
+  now leave on the healthy planes while its dead link keeps plane 3 active
+  for about 1,000 cycles. The peers therefore keep getting grants and
+  sending toward ep2 on plane 3 until its new receive mask reaches them,
+  and 24 to 28 packets are lost there instead of 14 to 16, the likely
+  reason for the slower recovery (not traced). The RTL before the owed
   refresh and the destination peer word read 5,375, 4,992 and 15,935 there, and 8,575 and 8,319, 3,072 and 3,072,
   and 6,015 and 3,839 at seeds 1 and 2. The previous
   release's RTL with its own testbench reads 6,399 for
@@ -195,8 +203,8 @@ there without failing it.
   delivers whole packets and one 1,500-byte packet is 0.75 Gb/s of such a
   window. The tests judge recovery over 1,024-cycle windows held for 2,048
   cycles and print the figure over 2,048-cycle windows for comparison
-  (3,903 cycles for `top_plane_kill`). `top_plane_kill` and
-  `top_sched_plane_loss` are listed in `dv/known_failures.list`.
+  (2,623 cycles for `top_plane_kill`). `top_plane_kill`, `top_link_kill`
+  and `top_sched_plane_loss` are listed in `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
