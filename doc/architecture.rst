@@ -142,7 +142,10 @@ Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
    it (``crd_ctl_valid``, ``crd_ctl_peer``, ``crd_ctl_plane_mask``,
    ``crd_ctl_refresh``, ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr takes it in the cycle
-   the cell is loaded into a transmitter, not when it is chosen. It writes
+   the cell is loaded into a transmitter, not when it is chosen. It also
+   flags each plane whose transmitter has waited 64 cycles for a link credit
+   (``spr_tx_credit_wait``), and rsf_crd keeps control cells off those
+   planes while another plane can take them. It writes
    its receive, transmit and up masks into the endpoint lane, adds the
    header, the per-peer control sequence number and the CRC-16. Close cells are built
    in rsf_spr alone. On receive, rsf_spr checks the
