@@ -711,6 +711,20 @@ Planes
    * - The same with the link from plane 3 under full load. Every endpoint
        is back to 4 Gb/s within two refresh periods.
      - ``top_link_kill``
+   * - Endpoint 0 runs with ``REFRESH`` of 320 to 500, the same on every
+       endpoint, while all four endpoints send credit packets of 64 to
+       1,500 bytes to each other in all classes. 3,000 to 5,000 cycles into
+       the traffic both directions of its link to one plane die, so the
+       plane takes none of its cells, returns no link credit and delivers
+       nothing to it. Once the plane is down at endpoint 0 and 2,048 cycles
+       have passed, the link comes back and credit cells must use the plane
+       again both ways. This runs once with ``KA_TIMEOUT`` 1,024 and once
+       with 2,560. The gap between two control cells from endpoint 0 to a
+       peer, taken where a plane accepts them, must never pass ``REFRESH``
+       plus 512 cycles, the margin of the crd refresh checker. No peer may
+       hear nothing from endpoint 0 for six refresh ticks or grow
+       ``ING_FLUSH``, and every packet is delivered or counted.
+     - ``top_link_dead_refresh``
    * - A data cell header and a control cell header are corrupted. Both are
        dropped and counted, and the packet behind the data cell is never
        delivered.
