@@ -25,6 +25,7 @@ module rsf_crd (
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
     ing_voq_upd_next_len,
+    ing_voq_upd_flush_sop,
     ing_voq_nonempty,
     ing_voq_sched,
     crd_upd_ready,
@@ -36,6 +37,7 @@ module rsf_crd (
     crd_go_len,
     crd_voq_elig,
     crd_voq_more,
+    crd_voq_flush_wait,
     spr_ctl_ready,
     spr_ctl_rx_valid,
     spr_ctl_rx_src,
@@ -113,6 +115,7 @@ module rsf_crd (
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
+  input wire ing_voq_upd_flush_sop;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
   output wire crd_upd_ready;
@@ -124,6 +127,7 @@ module rsf_crd (
   output wire [RSF_SIZE_W-1:0] crd_go_len;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_flush_wait;
   input wire spr_ctl_ready;
   input wire spr_ctl_rx_valid;
   input wire [RSF_EP_W-1:0] spr_ctl_rx_src;
@@ -333,6 +337,7 @@ module rsf_crd (
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
       .ing_voq_upd_next_len  (ing_voq_upd_next_len),
+      .ing_voq_upd_flush_sop (ing_voq_upd_flush_sop),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
@@ -342,6 +347,7 @@ module rsf_crd (
       .crd_go_len            (crd_go_len),
       .crd_voq_elig          (crd_voq_elig),
       .crd_voq_more          (crd_voq_more),
+      .crd_voq_flush_wait    (crd_voq_flush_wait),
       .lane_valid            (src_lane_valid),
       .lane_peer             (lane_peer),
       .lane_bits             (src_lane_bits),

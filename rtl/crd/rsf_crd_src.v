@@ -23,6 +23,7 @@ module rsf_crd_src (
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
     ing_voq_upd_next_len,
+    ing_voq_upd_flush_sop,
     ing_voq_nonempty,
     spr_go_valid,
     spr_go_voq,
@@ -32,6 +33,7 @@ module rsf_crd_src (
     crd_go_len,
     crd_voq_elig,
     crd_voq_more,
+    crd_voq_flush_wait,
     lane_valid,
     lane_peer,
     lane_bits,
@@ -75,6 +77,7 @@ module rsf_crd_src (
   localparam integer ArgW = RSF_CLASS_W + PayloadW;
 
   localparam [2:0] OpGo = 3'd1;
+  localparam [2:0] OpIng = 3'd2;
   localparam [2:0] OpGrant = 3'd3;
 
   // request: {valid, op, peer, class, payload}
@@ -95,6 +98,7 @@ module rsf_crd_src (
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
+  input wire ing_voq_upd_flush_sop;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   input wire spr_go_valid;
   input wire [RSF_VOQ_W-1:0] spr_go_voq;
@@ -104,6 +108,7 @@ module rsf_crd_src (
   output wire [RSF_SIZE_W-1:0] crd_go_len;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_flush_wait;
   input wire lane_valid;
   input wire [RSF_EP_W-1:0] lane_peer;
   input wire [RSF_NUM_CLASSES*GntW-1:0] lane_bits;
@@ -191,6 +196,41 @@ module rsf_crd_src (
     end
   endgenerate
 
+  // A head whose first cell rsf_ing has flushed may still look chargeable
+  // here until the update of that step is computed. From the update's entry
+  // into our queue until then, a go for the VOQ is refused, and rsf_ing holds
+  // further steps of it.
+  wire [RSF_NUM_VOQ-1:0] flush_wait_q;
+  wire [RSF_NUM_VOQ-1:0] flush_wait_d;
+  wire                   flush_wait_perr;
+
+  generate
+    for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_flush_wait
+      localparam [RSF_VOQ_W-1:0] Voq = v[RSF_VOQ_W-1:0];
+      wire enter;
+      wire leave;
+
+      assign enter = ing_voq_upd_valid && !ing_overflow && ing_voq_upd_flush_sop &&
+                     (ing_voq_upd_voq == Voq);
+      assign leave = s2_valid && (s2_op == OpIng) && s2_payload[IngW] && ({s2_peer, s2_class} == Voq);
+      assign flush_wait_d[v] = enter || (flush_wait_q[v] && !leave);
+    end
+  endgenerate
+
+  rsf_preg #(
+      .WIDTH(RSF_NUM_VOQ)
+  ) u_flush_wait (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (flush_wait_d),
+      .q    (flush_wait_q),
+      .err  (flush_wait_perr)
+  );
+
+  assign crd_voq_flush_wait = flush_wait_q;
+
   rsf_crd_src_arb u_arb (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -203,6 +243,7 @@ module rsf_crd_src (
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
       .ing_voq_upd_next_len  (ing_voq_upd_next_len),
+      .ing_voq_upd_flush_sop (ing_voq_upd_flush_sop),
       .ing_overflow          (ing_overflow),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
@@ -277,7 +318,7 @@ module rsf_crd_src (
           .op        (s2_op),
           .hit       ((s2_op == OpGrant) || (s2_class == Class)),
           .credit    ((mode == RSF_MODE_GC) || (mode == RSF_MODE_BE)),
-          .removed   (voq_removed[{s2_peer, Class}]),
+          .removed   (voq_removed[{s2_peer, Class}] | flush_wait_q[{s2_peer, Class}]),
           .fresh     (fresh_q[{s2_peer, Class}]),
           .cur       (s2_cur[k*FlowW+:FlowW]),
           .ing_arg   (s2_payload[IngW-1:0]),
@@ -373,7 +414,7 @@ module rsf_crd_src (
       .tvec_err        (cmp_err[RSF_NUM_CLASSES])
   );
 
-  assign parity_err = (|reg_err) | parity_go_err;
+  assign parity_err = (|reg_err) | parity_go_err | flush_wait_perr;
   assign tvec_err   = |cmp_err;
 
   assign ecc1_err   = ecc_q[1] || tx_ecc_q[1];

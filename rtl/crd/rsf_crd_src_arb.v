@@ -16,6 +16,7 @@ module rsf_crd_src_arb (
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
     ing_voq_upd_next_len,
+    ing_voq_upd_flush_sop,
     ing_overflow,
     spr_go_valid,
     spr_go_voq,
@@ -43,7 +44,8 @@ module rsf_crd_src_arb (
   // Grant lane: {valid, resync, epoch, limit}
   localparam integer GntW = 2 + RSF_EPOCH_W + RSF_SEQ_W;
 
-  // VOQ update: {head_new, next_len, head_sched, head_len, cells}
+  // VOQ update: {head_new, next_len, head_sched, head_len, cells}, and the
+  // payload carries the flush SOP flag just above it
   localparam integer IngW = 2 + 2 * RSF_SIZE_W + RSF_VOQ_CNT_W;
 
   // The payload is a VOQ update or the four grant lanes of a control cell,
@@ -78,6 +80,7 @@ module rsf_crd_src_arb (
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
+  input wire ing_voq_upd_flush_sop;
   output wire ing_overflow;
   input wire spr_go_valid;
   input wire [RSF_VOQ_W-1:0] spr_go_voq;
@@ -98,6 +101,7 @@ module rsf_crd_src_arb (
   wire                   ing_empty;
   wire                   ing_full;
   wire [       IngW-1:0] ing_head;
+  wire                   ing_flush_sop;
   wire [  RSF_VOQ_W-1:0] ing_voq;
   wire [            4:0] ing_count;
   wire                   ing_turn_q;
@@ -128,7 +132,7 @@ module rsf_crd_src_arb (
   // VOQ updates wait here while a go or the scan after reset holds the
   // pipeline. Sixteen entries cover that scan at one packet per 4 cycles.
   rsf_fifo #(
-      .WIDTH(IngW + RSF_VOQ_W),
+      .WIDTH(1 + IngW + RSF_VOQ_W),
       .DEPTH(16),
       .CNT_W(5)
   ) u_ing_fifo (
@@ -137,6 +141,7 @@ module rsf_crd_src_arb (
       .lat(lat),
       .push(ing_voq_upd_valid),
       .wdata({
+        ing_voq_upd_flush_sop,
         ing_voq_upd_head_new,
         ing_voq_upd_next_len,
         ing_voq_upd_head_sched,
@@ -145,7 +150,7 @@ module rsf_crd_src_arb (
         ing_voq_upd_voq
       }),
       .pop(ing_pop),
-      .rdata({ing_head, ing_voq}),
+      .rdata({ing_flush_sop, ing_head, ing_voq}),
       .full(ing_full),
       .empty(ing_empty),
       .count(ing_count),
@@ -228,7 +233,7 @@ module rsf_crd_src_arb (
     end else if (take_scan) begin
       s0_d = {1'b1, scan_init ? OpInit : OpClear, scan_idx, {PayloadW{1'b0}}};
     end else if (take_ing) begin
-      s0_d = {1'b1, OpIng, ing_voq, {(PayloadW - IngW) {1'b0}}, ing_head};
+      s0_d = {1'b1, OpIng, ing_voq, {(PayloadW - IngW - 1) {1'b0}}, ing_flush_sop, ing_head};
     end else if (take_unsync) begin
       s0_d = {1'b1, OpUnsync, unsync_idx, {PayloadW{1'b0}}};
     end else if (take_lane) begin

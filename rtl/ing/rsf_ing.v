@@ -23,6 +23,7 @@ module rsf_ing (
     cal_locked,
     crd_peer_lost,
     crd_upd_ready,
+    crd_voq_flush_wait,
     spr_pop_valid,
     spr_pop_voq,
     spr_pop_tag,
@@ -37,6 +38,7 @@ module rsf_ing (
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
     ing_voq_upd_next_len,
+    ing_voq_upd_flush_sop,
     ing_voq_nonempty,
     ing_voq_sched,
     ing_cell_valid,
@@ -80,6 +82,7 @@ module rsf_ing (
   input wire cal_locked;
   input wire [RSF_NUM_EP-1:0] crd_peer_lost;
   input wire crd_upd_ready;
+  input wire [RSF_NUM_VOQ-1:0] crd_voq_flush_wait;
 
   input wire spr_pop_valid;
   input wire [RSF_VOQ_W-1:0] spr_pop_voq;
@@ -96,6 +99,7 @@ module rsf_ing (
   output wire ing_voq_upd_head_sched;
   output wire ing_voq_upd_head_new;
   output wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
+  output wire ing_voq_upd_flush_sop;
   output wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   output wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
   output wire ing_cell_valid;
@@ -449,6 +453,7 @@ module rsf_ing (
       .upd_head_sched (ing_voq_upd_head_sched),
       .upd_head_new   (ing_voq_upd_head_new),
       .upd_next_len   (ing_voq_upd_next_len),
+      .upd_flush_sop  (ing_voq_upd_flush_sop),
       .voq_nonempty   (ing_voq_nonempty),
       .voq_sched      (ing_voq_sched),
       .busy           (voq_busy),
@@ -458,26 +463,30 @@ module rsf_ing (
   );
 
   rsf_ing_flush u_flush (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lat         (sm_latent),
-      .flush_allow (flush_allow),
-      .app_pending (ent_valid & ent_last),
-      .csr_ep_count(csr_ep_count),
-      .peer_lost   (crd_peer_lost),
-      .go_valid    (spr_go_valid),
-      .go_voq      (spr_go_voq),
-      .go_done     (crd_go_done),
-      .go_ok       (crd_go_ok),
-      .voq_nonempty(ing_voq_nonempty),
-      .voq_sched   (ing_voq_sched),
-      .busy        (voq_busy),
-      .flushing    (voq_flushing),
-      .go_granted  (go_granted),
-      .go_grant_voq(go_grant_voq),
-      .flush_go    (flush_go),
-      .flush_voq   (flush_voq),
-      .err         (flush_perr)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lat          (sm_latent),
+      .flush_allow  (flush_allow),
+      .app_pending  (ent_valid & ent_last),
+      .csr_ep_count (csr_ep_count),
+      .peer_lost    (crd_peer_lost),
+      .go_valid     (spr_go_valid),
+      .go_voq       (spr_go_voq),
+      .go_done      (crd_go_done),
+      .go_ok        (crd_go_ok),
+      .voq_nonempty (ing_voq_nonempty),
+      .voq_sched    (ing_voq_sched),
+      .busy         (voq_busy),
+      .flushing     (voq_flushing),
+      .upd_valid    (ing_voq_upd_valid),
+      .upd_voq      (ing_voq_upd_voq),
+      .upd_flush_sop(ing_voq_upd_flush_sop),
+      .sop_wait     (crd_voq_flush_wait),
+      .go_granted   (go_granted),
+      .go_grant_voq (go_grant_voq),
+      .flush_go     (flush_go),
+      .flush_voq    (flush_voq),
+      .err          (flush_perr)
   );
 
   // Host side

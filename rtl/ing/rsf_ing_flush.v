@@ -21,6 +21,10 @@ module rsf_ing_flush (
     voq_sched,
     busy,
     flushing,
+    upd_valid,
+    upd_voq,
+    upd_flush_sop,
+    sop_wait,
     go_granted,
     go_grant_voq,
     flush_go,
@@ -50,6 +54,10 @@ module rsf_ing_flush (
   input wire [RSF_NUM_VOQ-1:0] voq_sched;
   input wire [RSF_NUM_VOQ-1:0] busy;
   input wire [RSF_NUM_VOQ-1:0] flushing;
+  input wire upd_valid;
+  input wire [RSF_VOQ_W-1:0] upd_voq;
+  input wire upd_flush_sop;
+  input wire [RSF_NUM_VOQ-1:0] sop_wait;
 
   output wire go_granted;
   output wire [RSF_VOQ_W-1:0] go_grant_voq;
@@ -115,7 +123,10 @@ module rsf_ing_flush (
       .err  (dest_perr)
   );
 
-  // Requests
+  // Requests. rsf_crd can still charge a head from its old word until it has
+  // computed the update of the head's first flush step, and it refuses every
+  // go of the queue until then (sop_wait). We step that queue no further in
+  // the meantime, so one such update per queue is on its way at most.
   wire [RSF_NUM_VOQ-1:0] flush_req;
 
   genvar v;
@@ -123,9 +134,11 @@ module rsf_ing_flush (
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_flush
       localparam integer Dest = v / RSF_NUM_CLASSES;
       wire pending;
+      wire sop_on_way;
 
       assign pending = go_q[GoValid] & (go_q[GoVoqLo+:RSF_VOQ_W] == v);
-      assign flush_req[v] = voq_nonempty[v] & !busy[v] & !pending
+      assign sop_on_way = sop_wait[v] | (upd_valid & upd_flush_sop & (upd_voq == v));
+      assign flush_req[v] = voq_nonempty[v] & !busy[v] & !pending & !sop_on_way
           & (flushing[v] | removed_q[Dest] | (lost_q[Dest] & !voq_sched[v]));
     end
   endgenerate

@@ -52,6 +52,7 @@ module rsf_ing_voq (
     upd_head_sched,
     upd_head_new,
     upd_next_len,
+    upd_flush_sop,
     voq_nonempty,
     voq_sched,
     busy,
@@ -97,7 +98,8 @@ module rsf_ing_voq (
   localparam integer UpdSched = UpdLenLo + RSF_SIZE_W;
   localparam integer UpdNew = UpdSched + 1;
   localparam integer UpdNextLo = UpdNew + 1;
-  localparam integer UpdW = UpdNextLo + RSF_SIZE_W;
+  localparam integer UpdFlushSop = UpdNextLo + RSF_SIZE_W;
+  localparam integer UpdW = UpdFlushSop + 1;
 
   // Pending head write
   localparam integer PendValid = 0;
@@ -159,6 +161,7 @@ module rsf_ing_voq (
   output wire upd_head_sched;
   output wire upd_head_new;
   output wire [RSF_SIZE_W-1:0] upd_next_len;
+  output wire upd_flush_sop;
   output wire [RSF_NUM_VOQ-1:0] voq_nonempty;
   output wire [RSF_NUM_VOQ-1:0] voq_sched;
   output wire [RSF_NUM_VOQ-1:0] busy;
@@ -608,6 +611,7 @@ module rsf_ing_voq (
     upd_d[UpdSched] = tab_new[TabSched] & !flush_after;
     upd_d[UpdNew] = head_new;
     upd_d[UpdNextLo+:RSF_SIZE_W] = next_len;
+    upd_d[UpdFlushSop] = s1_flush & s1_sop;
   end
 
   rsf_preg #(
@@ -629,6 +633,7 @@ module rsf_ing_voq (
   assign upd_head_sched = upd_q[UpdSched];
   assign upd_head_new   = upd_q[UpdNew];
   assign upd_next_len   = upd_q[UpdNextLo+:RSF_SIZE_W];
+  assign upd_flush_sop  = upd_q[UpdFlushSop];
 
   // Summary flags, one register per queue to keep a wide parity tree off
   // stage 1. A head is busy from its go, or its first pop, to the pop of its
@@ -672,9 +677,16 @@ module rsf_ing_voq (
           sum_d[2] = 1'b0;
           sum_d[3] = 1'b1;
         end
+        // A go never starts a flushing head. The last go answers before a
+        // disable can meet a busy head as it turns flushing, and such a go
+        // charged the packet behind, which is marked so that it is flushed too.
         if (go_granted && go_grant_voq == v) begin
-          sum_d[4] = sum_d[2];
-          sum_d[2] = 1'b1;
+          if (sum_d[3]) begin
+            sum_d[4] = sum_d[4] | sum_q[2];
+          end else begin
+            sum_d[4] = sum_d[2];
+            sum_d[2] = 1'b1;
+          end
         end
       end
 

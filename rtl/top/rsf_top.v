@@ -114,6 +114,7 @@ module rsf_top (
   wire                                      ing_voq_upd_head_sched;
   wire                                      ing_voq_upd_head_new;
   wire [                    RSF_SIZE_W-1:0] ing_voq_upd_next_len;
+  wire                                      ing_voq_upd_flush_sop;
   wire [                   RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   wire [                   RSF_NUM_VOQ-1:0] ing_voq_sched;
   wire                                      ing_cell_valid;
@@ -166,6 +167,7 @@ module rsf_top (
   wire [                    RSF_SIZE_W-1:0] crd_go_len;
   wire [                   RSF_NUM_VOQ-1:0] crd_voq_elig;
   wire [                   RSF_NUM_VOQ-1:0] crd_voq_more;
+  wire [                   RSF_NUM_VOQ-1:0] crd_voq_flush_wait;
   wire                                      crd_upd_ready;
   wire                                      crd_quiet;
   wire                                      crd_ctl_valid;
@@ -282,6 +284,7 @@ module rsf_top (
       .cal_locked            (cal_locked),
       .crd_peer_lost         (crd_peer_lost),
       .crd_upd_ready         (crd_upd_ready),
+      .crd_voq_flush_wait    (crd_voq_flush_wait),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
       .crd_go_done           (crd_go_done),
@@ -296,6 +299,7 @@ module rsf_top (
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
       .ing_voq_upd_next_len  (ing_voq_upd_next_len),
+      .ing_voq_upd_flush_sop (ing_voq_upd_flush_sop),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .ing_voq_sched         (ing_voq_sched),
       .ing_cell_valid        (ing_cell_valid),
@@ -419,6 +423,7 @@ module rsf_top (
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
       .ing_voq_upd_next_len  (ing_voq_upd_next_len),
+      .ing_voq_upd_flush_sop (ing_voq_upd_flush_sop),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .ing_voq_sched         (ing_voq_sched),
       .crd_upd_ready         (crd_upd_ready),
@@ -444,6 +449,7 @@ module rsf_top (
       .crd_go_len            (crd_go_len),
       .crd_voq_elig          (crd_voq_elig),
       .crd_voq_more          (crd_voq_more),
+      .crd_voq_flush_wait    (crd_voq_flush_wait),
       .crd_quiet             (crd_quiet),
       .crd_ctl_valid         (crd_ctl_valid),
       .crd_ctl_peer          (crd_ctl_peer),

@@ -1231,6 +1231,7 @@ class crd_env;
     vif.ing_voq_upd_head_sched = 0;
     vif.ing_voq_upd_head_new = 0;
     vif.ing_voq_upd_next_len = '0;
+    vif.ing_voq_upd_flush_sop = 0;
     vif.ing_voq_nonempty = '0;
     vif.ing_voq_sched = '0;
     vif.spr_go_valid = 0;

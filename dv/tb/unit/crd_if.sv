@@ -25,6 +25,7 @@ interface crd_if (
   logic         ing_voq_upd_head_sched;
   logic         ing_voq_upd_head_new;
   logic [  5:0] ing_voq_upd_next_len;
+  logic         ing_voq_upd_flush_sop;
   logic [ 63:0] ing_voq_nonempty;
   logic [ 63:0] ing_voq_sched;
   logic         crd_upd_ready;
@@ -61,6 +62,7 @@ interface crd_if (
   logic [  5:0] crd_go_len;
   logic [ 63:0] crd_voq_elig;
   logic [ 63:0] crd_voq_more;
+  logic [ 63:0] crd_voq_flush_wait;
   logic         crd_quiet;
   logic         crd_ctl_valid;
   logic [  3:0] crd_ctl_peer;

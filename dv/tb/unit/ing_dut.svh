@@ -18,6 +18,7 @@ logic [ 11:0] csr_voq_cap;
 logic         cal_locked;
 logic [ 15:0] crd_peer_lost;
 logic         crd_upd_ready;
+logic [ 63:0] crd_voq_flush_wait;
 logic         spr_pop_valid;
 logic [  5:0] spr_pop_voq;
 logic [  1:0] spr_pop_tag;
@@ -32,6 +33,7 @@ logic [  5:0] ing_voq_upd_head_len;
 logic         ing_voq_upd_head_sched;
 logic         ing_voq_upd_head_new;
 logic [  5:0] ing_voq_upd_next_len;
+logic         ing_voq_upd_flush_sop;
 logic [ 63:0] ing_voq_nonempty;
 logic [ 63:0] ing_voq_sched;
 logic         ing_cell_valid;
@@ -70,6 +72,7 @@ rsf_ing dut (
     .cal_locked            (cal_locked),
     .crd_peer_lost         (crd_peer_lost),
     .crd_upd_ready         (crd_upd_ready),
+    .crd_voq_flush_wait    (crd_voq_flush_wait),
     .spr_pop_valid         (spr_pop_valid),
     .spr_pop_voq           (spr_pop_voq),
     .spr_pop_tag           (spr_pop_tag),
@@ -84,6 +87,7 @@ rsf_ing dut (
     .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
     .ing_voq_upd_head_new  (ing_voq_upd_head_new),
     .ing_voq_upd_next_len  (ing_voq_upd_next_len),
+    .ing_voq_upd_flush_sop (ing_voq_upd_flush_sop),
     .ing_voq_nonempty      (ing_voq_nonempty),
     .ing_voq_sched         (ing_voq_sched),
     .ing_cell_valid        (ing_cell_valid),
@@ -131,6 +135,7 @@ task automatic reset_inputs();
   cal_locked = 1;
   crd_peer_lost = '0;
   crd_upd_ready = 1;
+  crd_voq_flush_wait = '0;
   spr_pop_valid = 0;
   spr_pop_voq = '0;
   spr_pop_tag = '0;
