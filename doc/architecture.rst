@@ -107,8 +107,11 @@ VOQ updates (rsf_ing to rsf_crd and rsf_spr)
    packet's EOP cell with another packet behind it). A head packet that is
    being flushed shows as no head: length 0, and its cells left out of
    ``ing_voq_upd_cells``. ``ing_voq_upd_next_len`` is the length of the
-   credit packet behind the head once rsf_ing knows it, and 0 otherwise. rsf_ing also watches the packet go below, so that a
-   flush never takes a packet that has started.
+   credit packet behind the head once rsf_ing knows it, and 0 otherwise.
+   ``ing_voq_upd_flush_sop`` marks the update of a flush step that took the
+   first cell of a head packet. rsf_ing also watches the packet go below, so
+   that a flush never takes a packet that has started, and rsf_crd answers
+   with ``crd_voq_flush_wait`` (one bit per VOQ, `Flushes`_).
    The summary flops
    ``ing_voq_nonempty`` and ``ing_voq_sched`` (head packet is scheduled)
    hold one bit per VOQ. rsf_ing makes flush steps only while rsf_crd shows
@@ -492,14 +495,33 @@ until the pop of its last cell, and also while a go request for the VOQ is
 waiting for its answer. So a packet that has started always finishes and the flush
 takes the packets behind it.
 
+rsf_crd learns that a head is being flushed only from the update of the step
+that took its first cell, and that update reaches the compute stage of the
+source pipeline some cycles after the step, behind any go already queued
+there. A go asked for in between would be charged from the old flow word,
+and rsf_spr would then pop the rest of a packet whose first cells are gone.
+So rsf_crd sets the VOQ's bit of ``crd_voq_flush_wait`` when such an update
+(``ing_voq_upd_flush_sop``) enters its update queue and clears it when the
+compute stage applies the update. While the bit is set every go of the VOQ
+is refused and nothing is charged. rsf_ing steps the VOQ no further while
+the bit is set or the update still sits in its own update register, so at
+most one such update per VOQ is on its way and one bit covers it. For
+example, when the first step of a 6-cell head of VOQ 7 is made in cycle t
+and rsf_spr asks for a go of VOQ 7 in cycle t+1, the update enters the
+queue at the end of cycle t+2, the go is computed in cycle t+4 and refused, and the
+walk goes on with VOQ 7 after the update has been applied. The rule does
+not ask why the walk took the head, so a removed destination is covered as
+well as a lost peer, also when the endpoint count grows back in between.
+
 Each head packet has one owner, and busy and flushing never meet. rsf_ing
 holds every queued cell. A busy head belongs to the sender: rsf_crd has
 charged it and rsf_spr holds it as its packet in progress or its charged
 packet, and only pops take it, to its EOP. A head is flushing from the flush
 step of a cell that is not its EOP to the step of its EOP, and only flush
 steps take it. Its summary scheduled bit is clear and its updates show no
-head, so neither a go nor the calendar can start it, and the walk takes it
-whatever the destination's state is. A loss that ends, or an endpoint count
+head, so neither a go nor the calendar can start it once rsf_crd has seen
+the first of them, and the refusal above covers the cycles before. The walk
+takes it whatever the destination's state is. A loss that ends, or an endpoint count
 that grows back, therefore stops only the start of new flushes, never one
 inside a packet. At a disable rsf_spr forgets its packet in progress and its
 charged packet, with any cell popped but not loaded, and rsf_crd unsyncs the
@@ -511,7 +533,10 @@ new life start later than that after the rise. The flush counts the rest of
 the packet in ``ING_FLUSH``, and unless the packet behind was charged, its
 EOP step names that packet with ``head_new``, which makes that head fresh
 in rsf_crd, so it gets a go after the next enable. A charged packet had its
-go, so it is flushed whole as well. To know about the go, rsf_ing watches
+go, so it is flushed whole as well. A go answered in the cycle a busy head
+turns flushing charged the packet behind it, so that packet is marked
+charged, and a go answered for a head that is already flushing starts
+nothing. To know about the go, rsf_ing watches
 ``spr_go_valid``, ``spr_go_voq``, ``crd_go_done`` and ``crd_go_ok``. The walk
 sits in ``rsf_ing_flush``. It registers ``csr_ep_count`` and
 ``crd_peer_lost`` before they enter the requests, which keeps the port inputs
@@ -1779,13 +1804,15 @@ the checked comparators run their test vectors in the empty ones.
    * - Request
      - Work on the peer word
    * - Packet go
-     - Start the head packet if the flow is synced, its head is fresh and
-       ``limit - next_seq`` covers it, and advance ``next_seq`` by its length
+     - Start the head packet if the flow is synced, its head is fresh,
+       ``limit - next_seq`` covers it and the VOQ's bit of
+       ``crd_voq_flush_wait`` is clear, and advance ``next_seq`` by its length
    * - Scan after reset
      - Write a zero word, once for each of the four flows of a peer
    * - VOQ update
-     - Record backlog and head, set the fresh bit on ``head_new``. Takes turns
-       with control cells, and goes first once 8 updates wait.
+     - Record backlog and head, set the fresh bit on ``head_new``, clear the
+       VOQ's bit of ``crd_voq_flush_wait`` on ``ing_voq_upd_flush_sop``.
+       Takes turns with control cells, and goes first once 8 updates wait.
    * - Scan after disable
      - Unsync the flow
    * - Peer restart or loss

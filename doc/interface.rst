@@ -1017,8 +1017,8 @@ and adds nothing to ``ING_FLUSH``. A packet
 that has already been started toward the fabric (its credit go is given, or
 its first cell is sent) always finishes, and the flush takes the packets
 behind it. A flush takes whole packets: a packet whose flush has begun is
-flushed to its last cell, even if the peer's loss ends or the endpoint count
-grows back meanwhile. ``ING_FLUSH`` counts the flushed cells, one per cell,
+never started, and it is flushed to its last cell, even if the peer's loss
+ends or the endpoint count grows back meanwhile. ``ING_FLUSH`` counts the flushed cells, one per cell,
 whether the packet was queued, dropped at ingress or dropped at a disable. For example, a lost peer with two
 credit packets of 3 and 5 cells queued and one of 2 cells arriving adds 10.
 

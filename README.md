@@ -322,10 +322,6 @@ there without failing it.
   announcement of the quiet period keeps the plane of its round, so one
   whose plane stays up but leaves the peer's receive mask still waits, and
   every later control cell waits behind it. No test makes that case.
-- When a peer's loss starts, rsf_crd can still give a go from its old flow
-  word for a head that rsf_ing has just started flushing, before the flow is
-  unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
-  it.
 - A close cell only ends a drain that has already started. One that arrives
   before the control cell removing its plane is ignored, and the gaps of that
   source wait for `GAP_TIMEOUT`, so cells are delayed but not lost.
