@@ -331,6 +331,14 @@ window model.
    * - The same at the top level under traffic. Every packet offered after
        the enable arrives, and the host port drains.
      - ``top_ing_disable_mid_packet``
+   * - rsf_ing with the source pipeline of rsf_crd. A go is asked for in the
+       cycle after the first flush step of a lost peer's 6-cell head, and
+       after the flush step of a single-cell head while ``EP_COUNT`` drops
+       and grows back. Both gos are refused, nothing is charged, the heads
+       are flushed whole and the next packet of each VOQ leaves whole. A
+       charge behind a busy head answered in the first cycle of a disable
+       makes that packet flushed too.
+     - ``ing_go_flush_race``
    * - With 2,046 cells queued, a credit packet whose last cell the buffer
        refuses is followed by a 64-byte scheduled packet, which must be
        taken within 16 cycles.
