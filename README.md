@@ -325,10 +325,6 @@ there without failing it.
   at most 64 cells and twelve packets need 108 to 384. So 8 or 9 BE packets
   still leave before the last GC packet in `top_gc_before_be`, each while
   the GC VOQ holds no credit for its next packet, which the rule allows.
-- When a peer's loss starts, rsf_crd can still give a go from its old flow
-  word for a head that rsf_ing has just started flushing, before the flow is
-  unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
-  it.
 - A close cell only ends a drain that has already started. One that arrives
   before the control cell removing its plane is ignored, and the gaps of that
   source wait for `GAP_TIMEOUT`, so cells are delayed but not lost.
