@@ -1,0 +1,414 @@
+// Announcements and control cells of one endpoint while a plane cannot carry them
+
+module tb_top_announce_blocked_plane;
+  import rsf_tb_pkg::*;
+
+  localparam int VICTIM = 2;
+  localparam int RESET_CYCLES = 40;
+  localparam int ACT_MARGIN = 64;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int POLL = 8;
+  localparam int UP_LIMIT = 20_000;
+  localparam int MASK_ROUNDS = 3;
+  localparam int PEER_KA_TIMEOUT = RSF_DEF_KA_TIMEOUT;
+
+  // Every endpoint runs REFRESH in this range. The restart silence of the victim (reset, four
+  // keepalives back, first announcement and its transit) stays near 1,400 cycles, well short of
+  // the four refresh periods after which a peer may count it lost.
+  localparam int REFRESH_MIN = 420;
+  localparam int REFRESH_MAX = 480;
+  localparam int VICTIM_KA_PERIOD = 128;
+  localparam int VICTIM_KA_TIMEOUT = 2_560;
+
+  // Margin of a_refresh_offered over REFRESH
+  localparam int REFRESH_MARGIN = 512;
+
+  // With three peers each one gets an announcement in every 64-cycle round, S = 72. We allow two
+  // of those between announcements to one peer, because we start watching mid-round.
+  localparam int ANN_SPACING = 2 * 72;
+
+  // Polled register values are late by up to one poll and an APB read
+  localparam int QUIET_SLACK = 2 * POLL + 16;
+
+  // A control cell from the peer that has reached the victim's pins is applied within this time
+  localparam int ACCEPT_GRACE = 64;
+
+  // The hold on the peer's control cells starts this long before its plane can go down
+  localparam int HOLD_LEAD = 200;
+
+  int refresh;
+  int bound;
+  bit watching;
+  bit restarting;
+
+  // Control cells of the victim to each peer, from the plane inputs
+  longint last_ctrl[TB_NUM_EP];
+  int last_plane[TB_NUM_EP];
+  int ctrl_count[TB_NUM_EP];
+  longint widest_gap[TB_NUM_EP];
+  longint widest_end[TB_NUM_EP];
+  longint last_any = -1;
+  longint widest_any;
+  longint widest_any_end;
+  int gap_errors;
+
+  // Announcements of the restart
+  longint ann_from = -1;
+  longint ann_to = -1;
+  longint last_ann[TB_NUM_EP];
+  int ann_count[TB_NUM_EP];
+  bit ann_late[TB_NUM_EP];
+  longint last_ann_any = -1;
+  longint first_normal[TB_NUM_EP];
+  longint restart_release = -1;
+
+  // Receive mask case
+  int mask_peer = -1;
+  int mask_plane = -1;
+  longint mask_seen = -1;
+  longint mask_until = -1;
+  longint next_after_mask = -1;
+  int next_plane_after_mask = -1;
+  int mask_plane_cells;
+  int rx_beat[TB_NUM_PLANES];
+  bit [63:0] rx_hdr[TB_NUM_PLANES];
+  bit [RSF_CELL_BITS-1:0] rx_payload[TB_NUM_PLANES];
+
+  `include "rsf_restart_flush.svh"
+
+  function automatic void reset_marks(longint at);
+    for (int k = 0; k < TB_NUM_EP; k++) last_ctrl[k] = at;
+    if (last_any < 0 || restarting) last_any = at;
+    restarting = 0;
+  endfunction
+
+  function automatic void note_ctrl(int dst, int plane, bit announce, longint start);
+    longint gap;
+    if (restarting) reset_marks(start);
+    gap = start - last_ctrl[dst];
+    if (gap > widest_gap[dst]) begin
+      widest_gap[dst] = gap;
+      widest_end[dst] = start;
+    end
+    if (gap > bound) begin
+      gap_errors++;
+      tb_top.h.sb.error($sformatf(
+          "ep%0d sent no control cell to ep%0d for %0d cycles (from cycle %0d to %0d), REFRESH %0d allows %0d",
+          VICTIM, dst, gap, last_ctrl[dst], start, refresh, bound));
+    end
+    if (start - last_any > widest_any) begin
+      widest_any = start - last_any;
+      widest_any_end = start;
+    end
+    last_any = start;
+    last_ctrl[dst] = start;
+    last_plane[dst] = plane;
+    ctrl_count[dst]++;
+
+    if (announce) begin
+      last_ann_any = start;
+      if (ann_from >= 0 && start >= ann_from && start <= ann_to) begin
+        if (start - last_ann[dst] > ANN_SPACING && !ann_late[dst]) begin
+          ann_late[dst] = 1;
+          tb_top.h.sb.error($sformatf(
+              "ep%0d: announcements to ep%0d in cycles %0d and %0d while every plane is active, more than %0d apart",
+              VICTIM, dst, last_ann[dst], start, ANN_SPACING));
+        end
+        last_ann[dst] = start;
+        ann_count[dst]++;
+      end
+    end else if (restart_release >= 0 && first_normal[dst] < 0) first_normal[dst] = start;
+
+    if (dst == mask_peer && mask_seen >= 0 && start > mask_seen && next_after_mask < 0) begin
+      next_after_mask = start;
+      next_plane_after_mask = plane;
+    end
+  endfunction
+
+  // A cell of the victim toward the peer on the plane its receive mask has dropped
+  function automatic void note_mask_plane(rsf_hdr_t h, int plane, longint start);
+    if (h.dst != mask_peer || plane != mask_plane || mask_seen < 0) return;
+    if (start <= mask_seen + ACCEPT_GRACE || (mask_until >= 0 && start > mask_until)) return;
+    if (h.kind != RSF_KIND_CTRL && h.kind != RSF_KIND_CREDIT) return;
+    mask_plane_cells++;
+    if (mask_plane_cells <= 5)
+      tb_top.h.sb.error($sformatf(
+          "ep%0d started a kind %0d cell to ep%0d on plane %0d in cycle %0d, %0d cycles after a control cell without that plane in rx_mask reached it",
+          VICTIM, h.kind, h.dst, plane, start, start - mask_seen));
+  endfunction
+
+  function automatic void received(int plane, longint now);
+    rsf_hdr_t h = rsf_decode_hdr(rx_hdr[plane]);
+    if (h.kind != RSF_KIND_CTRL || h.src != mask_peer || h.dst != VICTIM || mask_seen >= 0) return;
+    if (mask_plane < 0 || rx_payload[plane][RSF_CTL_CLOSE]) return;
+    if (!rx_payload[plane][RSF_CTL_RXMASK_LO+mask_plane]) mask_seen = now;
+  endfunction
+
+  always @(posedge tb_top.h.clk)
+    if (watching) begin
+      automatic longint now = tb_top.h.cycle;
+      rsf_cell cells[$];
+      longint starts[$];
+
+      tb_top.h.take_sent(VICTIM, cells, starts);
+      foreach (cells[i]) begin
+        automatic rsf_hdr_t h = rsf_decode_hdr(cells[i].hdr);
+        note_mask_plane(h, cells[i].in_plane, starts[i]);
+        if (h.kind == RSF_KIND_CTRL && !cells[i].payload[RSF_CTL_CLOSE] && h.dst < TB_NUM_EP &&
+            h.dst != VICTIM)
+          note_ctrl(h.dst, cells[i].in_plane, cells[i].payload[RSF_CTL_RESTART], starts[i]);
+      end
+
+      for (int p = 0; p < TB_NUM_PLANES; p++) begin
+        if (tb_top.h.pl_rx_valid[VICTIM][p] === 1'b1) begin
+          automatic bit [31:0] word = tb_top.h.pl_rx_data[VICTIM][RSF_LINK_W*p+:RSF_LINK_W];
+          if (rx_beat[p] < RSF_HDR_BEATS) rx_hdr[p][32*(1-rx_beat[p])+:32] = word;
+          else rx_payload[p][32*(rx_beat[p]-RSF_HDR_BEATS)+:32] = word;
+          rx_beat[p]++;
+          if (rx_beat[p] == RSF_CELL_BEATS) begin
+            rx_beat[p] = 0;
+            received(p, now);
+          end
+        end else rx_beat[p] = 0;
+      end
+
+      // A peer that hears nothing at all must still be caught before the end
+      if (ann_from >= 0 && now <= ann_to)
+        for (int k = 0; k < TB_NUM_EP; k++)
+        if (k != VICTIM && !ann_late[k] && now - last_ann[k] > ANN_SPACING) begin
+          ann_late[k] = 1;
+          tb_top.h.sb.error($sformatf(
+              "ep%0d: no announcement to ep%0d from cycle %0d to %0d while every plane is active",
+              VICTIM, k, last_ann[k], now));
+        end
+    end
+
+  task automatic read_status(int ep, output bit [31:0] status);
+    tb_top.h.read_reg(ep, RSF_REG_STATUS, status);
+  endtask
+
+  // Reset, then a restart whose plane `blocked` stops taking cells from the victim once every
+  // plane is active. The link returns no credit until the victim takes the plane down.
+  task automatic restart_blocked(int blocked, output longint hold_at, output longint spent_at,
+                                 output longint down_at);
+    bit [31:0] status;
+    longint reset_cycle;
+    longint release_cycle;
+    longint first_active = -1;
+    longint all_active = -1;
+    longint quiet_end = -1;
+    longint start;
+
+    hold_at = -1;
+    spent_at = -1;
+    down_at = -1;
+    reset_cycle = tb_top.h.cycle;
+    tb_top.h.reset_endpoint(VICTIM, RESET_CYCLES, release_cycle);
+
+    // Set only once the reset holds, so that no cell of the old life becomes the new reference
+    restarting = 1;
+    restart_release = release_cycle;
+
+    fork
+      tb_top.h.track_restart(VICTIM, reset_cycle, ACT_MARGIN, 100_000);
+      begin
+        while (tb_top.h.cycle < release_cycle) tb_top.h.wait_cycles(1);
+        tb_top.h.configure(VICTIM, tb_top.h.cfg.plane_mask);
+        tb_top.h.write_reg(VICTIM, RSF_REG_REFRESH, refresh);
+        tb_top.h.write_reg(VICTIM, RSF_REG_KA_PERIOD, VICTIM_KA_PERIOD);
+        tb_top.h.write_reg(VICTIM, RSF_REG_KA_TIMEOUT, VICTIM_KA_TIMEOUT);
+        tb_top.h.enable(VICTIM);
+        start = tb_top.h.cycle;
+
+        // The quiet period counts from the first active plane
+        do begin
+          tb_top.h.wait_cycles(POLL);
+          read_status(VICTIM, status);
+        end while (status[RSF_STATUS_PLANE_ACT_HI:RSF_STATUS_PLANE_ACT_LO] == 0 &&
+                   tb_top.h.cycle - start < UP_LIMIT);
+        first_active = tb_top.h.cycle;
+        if (restarting) reset_marks(first_active);
+
+        while (status[RSF_STATUS_PLANE_ACT_HI:RSF_STATUS_PLANE_ACT_LO] != 4'hF &&
+               status[RSF_STATUS_QUIET] && tb_top.h.cycle - start < UP_LIMIT) begin
+          tb_top.h.wait_cycles(POLL);
+          read_status(VICTIM, status);
+        end
+        all_active = tb_top.h.cycle;
+        if (status[RSF_STATUS_PLANE_ACT_HI:RSF_STATUS_PLANE_ACT_LO] != 4'hF || !status[RSF_STATUS_QUIET])
+          tb_top.h.sb.error($sformatf(
+              "ep%0d: STATUS %08x at cycle %0d, so the quiet period never had every plane active",
+              VICTIM, status, all_active));
+        else begin
+          tb_top.h.plane[blocked].credit_hold[VICTIM] = 1;
+          hold_at = tb_top.h.cycle;
+          for (int k = 0; k < TB_NUM_EP; k++) last_ann[k] = all_active;
+          ann_to = first_active - POLL - 8 + RSF_DEF_QUIET - ANN_SPACING;
+          ann_from = all_active;
+        end
+        $display("ep%0d: first plane active by cycle %0d, all four by %0d, plane %0d takes nothing from cycle %0d",
+                 VICTIM, first_active, all_active, blocked, hold_at);
+
+        start = tb_top.h.cycle;
+        while (tb_top.h.plane[blocked].in_credit[VICTIM] != 0 && tb_top.h.cycle - start < UP_LIMIT)
+          tb_top.h.wait_cycles(1);
+        spent_at = tb_top.h.cycle;
+
+        while (status[RSF_STATUS_QUIET] && tb_top.h.cycle - first_active < UP_LIMIT) begin
+          tb_top.h.wait_cycles(POLL);
+          read_status(VICTIM, status);
+        end
+        quiet_end = tb_top.h.cycle;
+        $display("ep%0d: quiet period over by cycle %0d, %0d cycles after the first active plane (QUIET %0d)",
+                 VICTIM, quiet_end, quiet_end - first_active, RSF_DEF_QUIET);
+        if (quiet_end - first_active > RSF_DEF_QUIET + QUIET_SLACK ||
+            quiet_end - first_active < RSF_DEF_QUIET - QUIET_SLACK)
+          tb_top.h.sb.error($sformatf(
+              "ep%0d: quiet period ended %0d cycles after the first plane was active, QUIET is %0d",
+              VICTIM, quiet_end - first_active, RSF_DEF_QUIET));
+
+        tb_top.h.wait_plane_up(VICTIM, blocked, 0, 2 * VICTIM_KA_TIMEOUT, POLL, down_at);
+        if (down_at < 0) tb_top.h.sb.error($sformatf(
+            "ep%0d: plane %0d still up %0d cycles after it stopped returning link credit",
+            VICTIM, blocked, tb_top.h.cycle - hold_at));
+        tb_top.h.plane[blocked].credit_hold[VICTIM] = 0;
+        tb_top.h.wait_planes(VICTIM, 4'hF, UP_LIMIT);
+      end
+    join
+    allow_flush(VICTIM);
+  endtask
+
+  // The link from plane p to the peer dies. Its control cell without p in rx_mask is held in the
+  // plane until the victim's next control cell to the peer is due on p, then let through.
+  task automatic mask_round(int round, int peer, int p);
+    int previous = (p + TB_NUM_PLANES - 1) % TB_NUM_PLANES;
+    int count;
+    longint kill_time;
+    longint down_at;
+    longint up_at;
+    longint release_time;
+    bit due;
+
+    mask_peer = peer;
+    mask_plane = p;
+    mask_seen = -1;
+    mask_until = -1;
+    next_after_mask = -1;
+    next_plane_after_mask = -1;
+
+    kill_time = tb_top.h.cycle;
+    tb_top.h.plane[p].kill_link(peer, 1);
+    tb_top.h.wait_cycles(PEER_KA_TIMEOUT - HOLD_LEAD);
+    tb_top.h.hold_ctrl(peer, VICTIM);
+    tb_top.h.wait_plane_up(peer, p, 0, 2 * PEER_KA_TIMEOUT, POLL, down_at);
+    if (down_at < 0)
+      tb_top.h.sb.error($sformatf("round %0d: plane %0d still up at ep%0d %0d cycles after its link died",
+                                  round, p, peer, tb_top.h.cycle - kill_time));
+
+    // The rotation puts the cell after one on the plane before p on p
+    count = ctrl_count[peer];
+    due = 0;
+    while (!due && tb_top.h.cycle - down_at < 2 * refresh) begin
+      tb_top.h.wait_cycles(1);
+      due = ctrl_count[peer] != count && last_plane[peer] == previous;
+      count = ctrl_count[peer];
+    end
+    tb_top.h.release_ctrl(peer, VICTIM);
+    release_time = tb_top.h.cycle;
+
+    tb_top.h.wait_cycles(2 * refresh);
+    if (mask_seen < 0)
+      tb_top.h.sb.error($sformatf("round %0d: no control cell from ep%0d without plane %0d in rx_mask reached ep%0d",
+                                  round, peer, p, VICTIM));
+    $display("round %0d: link from plane %0d to ep%0d dead at cycle %0d, down there by %0d, control cell released at %0d (next cell to ep%0d %sdue on plane %0d), received by ep%0d at %0d",
+             round, p, peer, kill_time, down_at, release_time, peer, due ? "" : "not ", p, VICTIM,
+             mask_seen);
+    $display("round %0d: first control cell to ep%0d after that left at cycle %0d on plane %0d, %0d cycles later",
+             round, peer, next_after_mask, next_plane_after_mask, next_after_mask - mask_seen);
+
+    mask_until = tb_top.h.cycle;
+    tb_top.h.plane[p].revive_link(peer);
+    tb_top.h.wait_plane_up(peer, p, 1, 8 * PEER_KA_TIMEOUT, POLL, up_at);
+    if (up_at < 0)
+      tb_top.h.sb.error($sformatf("round %0d: plane %0d never came back at ep%0d", round, p, peer));
+    mask_peer = -1;
+    mask_plane = -1;
+    tb_top.h.wait_cycles(2 * refresh);
+  endtask
+
+  initial if (tb_top.h.selected("top_announce_blocked_plane")) begin
+    int blocked;
+    int peer;
+    longint hold_at;
+    longint spent_at;
+    longint down_at;
+    bit [31:0] value;
+
+    tb_top.h.wait_cycles(1);
+    tb_top.h.cfg.watchdog_cycles = 400_000;
+    refresh = $urandom_range(REFRESH_MAX, REFRESH_MIN);
+    bound = refresh + REFRESH_MARGIN;
+    tb_top.h.cfg.refresh = refresh;
+    for (int p = 0; p < TB_NUM_PLANES; p++) begin
+      tb_top.h.plane[p].lat_min = 20;
+      tb_top.h.plane[p].lat_max = 200;
+    end
+    tb_top.h.bring_up();
+    for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_REFRESH, refresh);
+    read_flush_base();
+    fork
+      tb_top.h.keep_loaded(16'hF, QUEUE_DEPTH, 4'hF);
+    join_none
+
+    // Gaps are measured once the refresh ticks of the old period are over
+    tb_top.h.wait_cycles(RSF_DEF_REFRESH);
+    for (int k = 0; k < TB_NUM_EP; k++) begin
+      widest_gap[k] = 0;
+      first_normal[k] = -1;
+    end
+    for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_in[VICTIM] = 1;
+    reset_marks(tb_top.h.cycle);
+    watching = 1;
+    tb_top.h.wait_cycles($urandom_range(5_000, 3_000));
+
+    // Case A: the restart with one transmit link taking nothing
+    blocked = $urandom_range(TB_NUM_PLANES - 1);
+    restart_blocked(blocked, hold_at, spent_at, down_at);
+    $display("ep%0d: plane %0d had no link credit from cycle %0d until it went down by %0d, %0d cycles; last announcement at %0d",
+             VICTIM, blocked, spent_at, down_at, down_at - spent_at, last_ann_any);
+    $display("ep%0d: longest time without any control cell %0d cycles, ending at cycle %0d",
+             VICTIM, widest_any, widest_any_end);
+    tb_top.h.wait_cycles(2 * refresh);
+
+    // Case B: a peer drops a plane from its receive mask while a cell to it is due there
+    peer = $urandom_range(TB_NUM_EP - 1);
+    for (int round = 0; round < MASK_ROUNDS; round++) begin
+      do peer = (peer + 1) % TB_NUM_EP; while (peer == VICTIM);
+      mask_round(round, peer, $urandom_range(TB_NUM_PLANES - 1));
+    end
+
+    tb_top.h.load_on = 0;
+    tb_top.h.wait_quiescent(300_000, 2 * refresh + 512);
+    watching = 0;
+
+    for (int k = 0; k < TB_NUM_EP; k++) begin
+      if (k == VICTIM) continue;
+      if (tb_top.h.cycle - last_ctrl[k] > bound)
+        tb_top.h.sb.error($sformatf("ep%0d sent no control cell to ep%0d since cycle %0d",
+                                    VICTIM, k, last_ctrl[k]));
+      $display("ep%0d to ep%0d: longest control cell gap %0d cycles ending at cycle %0d (REFRESH %0d, bound %0d), %0d announcements while every plane was active, first normal cell after the restart at %0d",
+               VICTIM, k, widest_gap[k], widest_end[k], refresh, bound, ann_count[k], first_normal[k]);
+    end
+
+    // A peer that counted the victim lost flushed what it held for it
+    for (int e = 0; e < TB_NUM_EP; e++) begin
+      tb_top.h.read_reg(e, RSF_REG_DROP_BASE + 16'(4 * RSF_DROP_ING_FLUSH), value);
+      if (e == VICTIM ? value != 0 : value != flush_base[e])
+        tb_top.h.sb.error($sformatf("ep%0d: ING_FLUSH grew by %0d, so it counted a peer lost",
+                                    e, e == VICTIM ? value : value - flush_base[e]));
+    end
+    check_flush(VICTIM);
+    tb_top.h.final_checks(1, 0);
+    tb_top.h.finish("top_announce_blocked_plane");
+  end
+endmodule
