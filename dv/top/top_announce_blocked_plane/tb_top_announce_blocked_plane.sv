@@ -12,11 +12,13 @@ module tb_top_announce_blocked_plane;
   localparam int MASK_ROUNDS = 3;
   localparam int PEER_KA_TIMEOUT = RSF_DEF_KA_TIMEOUT;
 
-  // Every endpoint runs REFRESH in this range. The restart silence of the victim (reset, four
-  // keepalives back, first announcement and its transit) stays near 1,400 cycles, well short of
-  // the four refresh periods after which a peer may count it lost.
+  // The victim runs REFRESH in this range and its peers run PEER_REFRESH_EXTRA more. The peers
+  // hear nothing from the victim for about 1,900 cycles of a healthy restart (reset, four
+  // keepalives back, first announcement and its transit), which must stay short of the four
+  // refresh periods after which a peer may count it lost.
   localparam int REFRESH_MIN = 420;
   localparam int REFRESH_MAX = 480;
+  localparam int PEER_REFRESH_EXTRA = 200;
   localparam int VICTIM_KA_PERIOD = 128;
   localparam int VICTIM_KA_TIMEOUT = 2_560;
 
@@ -69,6 +71,7 @@ module tb_top_announce_blocked_plane;
   longint mask_until = -1;
   longint next_after_mask = -1;
   int next_plane_after_mask = -1;
+  int plane_before_mask = -1;
   int mask_plane_cells;
   int rx_beat[TB_NUM_PLANES];
   bit [63:0] rx_hdr[TB_NUM_PLANES];
@@ -141,7 +144,10 @@ module tb_top_announce_blocked_plane;
     rsf_hdr_t h = rsf_decode_hdr(rx_hdr[plane]);
     if (h.kind != RSF_KIND_CTRL || h.src != mask_peer || h.dst != VICTIM || mask_seen >= 0) return;
     if (mask_plane < 0 || rx_payload[plane][RSF_CTL_CLOSE]) return;
-    if (!rx_payload[plane][RSF_CTL_RXMASK_LO+mask_plane]) mask_seen = now;
+    if (!rx_payload[plane][RSF_CTL_RXMASK_LO+mask_plane]) begin
+      mask_seen = now;
+      plane_before_mask = last_plane[mask_peer];
+    end
   endfunction
 
   always @(posedge tb_top.h.clk)
@@ -278,16 +284,18 @@ module tb_top_announce_blocked_plane;
     allow_flush(VICTIM);
   endtask
 
-  // The link from plane p to the peer dies. Its control cell without p in rx_mask is held in the
-  // plane until the victim's next control cell to the peer is due on p, then let through.
+  // Plane p delivers nothing to the peer, while link credits keep flowing both ways, so only its
+  // receive side goes silent. Its control cell without p in rx_mask is held in the plane until the
+  // victim's next control cell to the peer is due on p, then let through.
   task automatic mask_round(int round, int peer, int p);
     int previous = (p + TB_NUM_PLANES - 1) % TB_NUM_PLANES;
     int count;
-    longint kill_time;
+    longint mute_time;
     longint down_at;
     longint up_at;
     longint release_time;
     bit due;
+    string verdict;
 
     mask_peer = peer;
     mask_plane = p;
@@ -295,15 +303,16 @@ module tb_top_announce_blocked_plane;
     mask_until = -1;
     next_after_mask = -1;
     next_plane_after_mask = -1;
+    plane_before_mask = -1;
 
-    kill_time = tb_top.h.cycle;
-    tb_top.h.plane[p].kill_link(peer, 1);
+    mute_time = tb_top.h.cycle;
+    tb_top.h.plane[p].out_mute[peer] = 1;
     tb_top.h.wait_cycles(PEER_KA_TIMEOUT - HOLD_LEAD);
     tb_top.h.hold_ctrl(peer, VICTIM);
     tb_top.h.wait_plane_up(peer, p, 0, 2 * PEER_KA_TIMEOUT, POLL, down_at);
     if (down_at < 0)
-      tb_top.h.sb.error($sformatf("round %0d: plane %0d still up at ep%0d %0d cycles after its link died",
-                                  round, p, peer, tb_top.h.cycle - kill_time));
+      tb_top.h.sb.error($sformatf("round %0d: plane %0d still up at ep%0d %0d cycles after it went silent",
+                                  round, p, peer, tb_top.h.cycle - mute_time));
 
     // The rotation puts the cell after one on the plane before p on p
     count = ctrl_count[peer];
@@ -320,14 +329,16 @@ module tb_top_announce_blocked_plane;
     if (mask_seen < 0)
       tb_top.h.sb.error($sformatf("round %0d: no control cell from ep%0d without plane %0d in rx_mask reached ep%0d",
                                   round, peer, p, VICTIM));
-    $display("round %0d: link from plane %0d to ep%0d dead at cycle %0d, down there by %0d, control cell released at %0d (next cell to ep%0d %sdue on plane %0d), received by ep%0d at %0d",
-             round, p, peer, kill_time, down_at, release_time, peer, due ? "" : "not ", p, VICTIM,
+    $display("round %0d: plane %0d delivers nothing to ep%0d from cycle %0d, down there by %0d, control cell released at %0d (last cell to ep%0d then on plane %0d), first cell without plane %0d in rx_mask reached ep%0d at %0d",
+             round, p, peer, mute_time, down_at, release_time, peer, last_plane[peer], p, VICTIM,
              mask_seen);
-    $display("round %0d: first control cell to ep%0d after that left at cycle %0d on plane %0d, %0d cycles later",
-             round, peer, next_after_mask, next_plane_after_mask, next_after_mask - mask_seen);
+    verdict = plane_before_mask == previous ? "due" : "not due";
+    $display("round %0d: the last control cell to ep%0d before that was on plane %0d, so the next one was %0s on plane %0d; it left at cycle %0d on plane %0d, %0d cycles later",
+             round, peer, plane_before_mask, verdict, p,
+             next_after_mask, next_plane_after_mask, next_after_mask - mask_seen);
 
     mask_until = tb_top.h.cycle;
-    tb_top.h.plane[p].revive_link(peer);
+    tb_top.h.plane[p].out_mute[peer] = 0;
     tb_top.h.wait_plane_up(peer, p, 1, 8 * PEER_KA_TIMEOUT, POLL, up_at);
     if (up_at < 0)
       tb_top.h.sb.error($sformatf("round %0d: plane %0d never came back at ep%0d", round, p, peer));
@@ -348,13 +359,14 @@ module tb_top_announce_blocked_plane;
     tb_top.h.cfg.watchdog_cycles = 400_000;
     refresh = $urandom_range(REFRESH_MAX, REFRESH_MIN);
     bound = refresh + REFRESH_MARGIN;
-    tb_top.h.cfg.refresh = refresh;
+    tb_top.h.cfg.refresh = refresh + PEER_REFRESH_EXTRA;
     for (int p = 0; p < TB_NUM_PLANES; p++) begin
       tb_top.h.plane[p].lat_min = 20;
       tb_top.h.plane[p].lat_max = 200;
     end
     tb_top.h.bring_up();
-    for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_REFRESH, refresh);
+    for (int e = 0; e < TB_NUM_EP; e++)
+      tb_top.h.write_reg(e, RSF_REG_REFRESH, e == VICTIM ? refresh : refresh + PEER_REFRESH_EXTRA);
     read_flush_base();
     fork
       tb_top.h.keep_loaded(16'hF, QUEUE_DEPTH, 4'hF);
