@@ -211,6 +211,20 @@ window model.
        never left, every packet that started leaves whole, and the links
        average at least three control cells per 18 cycles.
      - ``top_ctl_flood``
+   * - Sixteen endpoints at one source, twelve of them stand-ins that send
+       control cells every 100 to 300 cycles, with ``REFRESH`` 344 at the
+       source and 320 to 400 at the real peers. The source's host keeps four
+       packets of one to three cells at the port (each count equally likely),
+       two in three for one peer, in all four classes. That peer falls silent
+       toward the source until ``ING_FLUSH`` moves and speaks again 200 to
+       800 cycles later, 36 times with 2,500 cycles between. Every credit
+       cell to the peer belongs to a packet whose SOP cell left before it,
+       in sequence order, every packet that started is delivered, and
+       ``ING_FLUSH`` grows by exactly the cells of the packets for the peer
+       that never left. The peer counts no reassembly drop and no assertion
+       fires. With ``+sva_off`` the assertions are switched off, so the
+       test's own checks judge the run alone.
+     - ``top_loss_go_flush``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
