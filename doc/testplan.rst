@@ -213,11 +213,13 @@ window model.
      - ``top_ctl_flood``
    * - Sixteen endpoints at one source, twelve of them stand-ins that send
        control cells every 100 to 300 cycles, with ``REFRESH`` 344 at the
-       source and 320 to 400 at the real peers. The source's host keeps four
+       source, 240 to 300 at the peer that falls silent and 320 to 400 at
+       the other two. The source's host keeps four
        packets of one to three cells at the port (each count equally likely),
        two in three for one peer, in all four classes. That peer falls silent
        toward the source until ``ING_FLUSH`` moves and speaks again 200 to
-       800 cycles later, 36 times with 2,500 cycles between. Every credit
+       800 cycles later, 96 times with 2,500 cycles between, and after the
+       last time one packet of each class for it must arrive. Every credit
        cell to the peer belongs to a packet whose SOP cell left before it,
        in sequence order, every packet that started is delivered, and
        ``ING_FLUSH`` grows by exactly the cells of the packets for the peer

@@ -6,7 +6,7 @@ module tb_top_loss_go_flush;
   `include "top_stand_ins.svh"
 
   localparam int LOST = 1;
-  localparam int ROUNDS = 36;
+  localparam int ROUNDS = 96;
   localparam int PORT_DEPTH = 4;
   localparam int MIN_CELLS = 1;
   localparam int MAX_CELLS = 3;
@@ -17,6 +17,11 @@ module tb_top_loss_go_flush;
   // control cells wait behind data. The stand-ins give the faster control traffic.
   localparam int PEER_REFRESH_MIN = 320;
   localparam int PEER_REFRESH_MAX = 400;
+
+  // The lost peer refreshes more often than the others. Much below 240 it counts us lost while
+  // our cells to it wait in the planes.
+  localparam int LOST_REFRESH_MIN = 240;
+  localparam int LOST_REFRESH_MAX = 300;
 
   localparam int STAND_IN_GAP_MIN = 100;
   localparam int STAND_IN_GAP_MAX = 300;
@@ -29,6 +34,11 @@ module tb_top_loss_go_flush;
   bit feeding;
   bit watching;
   int rounds = ROUNDS;
+  int peer_refresh_min = PEER_REFRESH_MIN;
+  int peer_refresh_max = PEER_REFRESH_MAX;
+  int lost_refresh_min = LOST_REFRESH_MIN;
+  int lost_refresh_max = LOST_REFRESH_MAX;
+  int peer_load = 1;
 
   rsf_packet to_lost[$];
 
@@ -109,7 +119,7 @@ module tb_top_loss_go_flush;
 
       // The lost peer sends only to ep2 and ep3, because we drop its cells once we count it lost
       for (int e = 1; e < TB_NUM_EP; e++)
-      if (tb_top.h.drv[e].queue.size() < 2)
+      if (peer_load != 0 && tb_top.h.drv[e].queue.size() < 2)
         tb_top.h.queue_random(e, 2, RSF_MIN_PKT_BYTES, 192, e == LOST ? 16'hC : 16'hD, 4'hF);
       tb_top.h.wait_cycles(4);
     end
@@ -234,20 +244,27 @@ module tb_top_loss_go_flush;
       $display("assertions switched off");
     end
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("peer_refresh_min=%d", peer_refresh_min));
+    void'($value$plusargs("peer_refresh_max=%d", peer_refresh_max));
+    void'($value$plusargs("lost_refresh_min=%d", lost_refresh_min));
+    void'($value$plusargs("lost_refresh_max=%d", lost_refresh_max));
+    void'($value$plusargs("peer_load=%d", peer_load));
     tb_top.h.wait_cycles(1);
     tb_top.h.cfg.watchdog_cycles = 200_000 + 12_000 * rounds;
     tb_top.h.cfg.refresh = SOURCE_REFRESH;
     tb_top.h.bring_up();
     tb_top.h.write_reg(SOURCE, RSF_REG_REFRESH, SOURCE_REFRESH);
     for (int e = 1; e < TB_NUM_EP; e++)
-    tb_top.h.write_reg(e, RSF_REG_REFRESH, $urandom_range(PEER_REFRESH_MAX, PEER_REFRESH_MIN));
+    tb_top.h.write_reg(e, RSF_REG_REFRESH, e == LOST ?
+                       $urandom_range(lost_refresh_max, lost_refresh_min) :
+                       $urandom_range(peer_refresh_max, peer_refresh_min));
 
     // Sixteen endpoints at this one, twelve of them stand-ins
     tb_top.h.write_reg(SOURCE, RSF_REG_PEER_EN, 32'hFFFF);
     tb_top.h.commit_all(16'h1 << SOURCE, RSF_REG_EP_COUNT, EP_COUNT, RSF_REG_ACT_EP_COUNT, boundary);
-    $display("REFRESH %0d at ep%0d, %0d to %0d at its peers, stand-ins every %0d to %0d cycles, %0d rounds",
-             SOURCE_REFRESH, SOURCE, PEER_REFRESH_MIN, PEER_REFRESH_MAX, STAND_IN_GAP_MIN,
-             STAND_IN_GAP_MAX, rounds);
+    $display("REFRESH %0d at ep%0d, %0d to %0d at ep%0d, %0d to %0d at the other peers, stand-ins every %0d to %0d cycles, %0d rounds, peer traffic %0d",
+             SOURCE_REFRESH, SOURCE, lost_refresh_min, lost_refresh_max, LOST, peer_refresh_min, peer_refresh_max,
+             STAND_IN_GAP_MIN, STAND_IN_GAP_MAX, rounds, peer_load);
 
     // The lost peer's view of this endpoint sees losses that the model does not predict
     for (int r = RSF_DROP_CTL_STALE; r < RSF_NUM_DROPS; r++) tb_top.h.model.free_mask[LOST][r] = 1;
@@ -273,8 +290,12 @@ module tb_top_loss_go_flush;
       tb_top.h.wait_cycles(ROUND_GAP);
     end
 
-    // Whatever was not flushed arrives
+    // Packets for the peer must all arrive again once it is heard. They are queued behind every
+    // earlier packet of their flow, so the run only drains once each of those is delivered or flushed.
     feeding = 0;
+    while (!tb_top.h.drv[SOURCE].idle()) tb_top.h.wait_cycles(16);
+    for (int c = 0; c < RSF_NUM_CLASSES; c++)
+    to_lost.push_back(tb_top.h.drv[SOURCE].send(LOST, c, packet_bytes()));
     tb_top.h.wait_quiescent(100_000, 2 * SOURCE_REFRESH + SETTLE);
     watching = 0;
     read_flush(flush_end);

@@ -324,8 +324,10 @@ there without failing it.
   every later control cell waits behind it. No test makes that case.
 - When a peer's loss starts, rsf_crd can still give a go from its old flow
   word for a head that rsf_ing has just started flushing, before the flow is
-  unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
-  it.
+  unsynced. The assertion `a_flushing_not_busy` flags it, and
+  `top_loss_go_flush` hits it within 96 losses of one peer at seed 184 (the
+  49th). With the assertions off, the rest of that packet leaves without its
+  SOP cell.
 - A close cell only ends a drain that has already started. One that arrives
   before the control cell removing its plane is ignored, and the gaps of that
   source wait for `GAP_TIMEOUT`, so cells are delayed but not lost.
