@@ -75,6 +75,7 @@ module tb_top;
   tb_top_ctl_flood u_top_ctl_flood ();
   tb_top_link_dead_refresh u_top_link_dead_refresh ();
   tb_top_announce_blocked_plane u_top_announce_blocked_plane ();
+  tb_top_loss_go_flush u_top_loss_go_flush ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -149,6 +150,7 @@ module tb_top;
     known |= (chosen == "top_ctl_flood");
     known |= (chosen == "top_link_dead_refresh");
     known |= (chosen == "top_announce_blocked_plane");
+    known |= (chosen == "top_loss_go_flush");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
