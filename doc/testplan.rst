@@ -365,7 +365,9 @@ window model.
        and grows back. Both gos are refused, nothing is charged, the heads
        are flushed whole and the next packet of each VOQ leaves whole. A
        charge behind a busy head answered in the first cycle of a disable
-       makes that packet flushed too.
+       makes that packet flushed too. No flush step of a VOQ is made while
+       its bit of ``crd_voq_flush_wait`` is set or the update of its first
+       flush step still sits in rsf_ing's update register.
      - ``ing_go_flush_race``
    * - With 2,046 cells queued, a credit packet whose last cell the buffer
        refuses is followed by a 64-byte scheduled packet, which must be
@@ -558,7 +560,9 @@ expected values computed in the testbench.
        ``TX_SCHED_MISS``. A refused keepalive goes in the next slot. A kept
        credit cell whose VOQ turns scheduled while the plane stays down past
        the mode change hold is still sent, and the VOQ's cells change kind
-       only a full hold apart.
+       only a full hold apart. On every plane ``spr_tx_credit_wait`` must
+       follow a credit count kept at the pins, set once the count has been
+       zero for 64 cycles and clear before, within four cycles either way.
      - ``spr_restart_ctrl``, ``spr_restart_sched``,
        ``spr_restart_keepalive``, ``spr_restart_mode_hold``
    * - The same bench with credit traffic to a peer that has not confirmed

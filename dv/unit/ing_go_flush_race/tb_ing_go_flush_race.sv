@@ -213,6 +213,16 @@ module tb_ing_go_flush_race;
     end
   end
 
+  // No flush step while the update of a first flush step is on its way
+  always @(posedge clk) begin
+    if (rst_n && dut.flush_go) begin
+      if (crd_voq_flush_wait[dut.flush_voq])
+        fail($sformatf("flush step of VOQ %0d while its flush wait is set", dut.flush_voq));
+      if (ing_voq_upd_valid && ing_voq_upd_flush_sop && ing_voq_upd_voq == dut.flush_voq)
+        fail($sformatf("flush step of VOQ %0d beside the update of its first flush step", dut.flush_voq));
+    end
+  end
+
   // Host port
   task automatic send_packet(int dest, int class_index, int bytes);
     int beats = (bytes + 15) / 16;

@@ -57,11 +57,11 @@ module tb_spr_restart;
   logic         upd_valid;
   logic         upd_echoed;
   logic [  3:0] upd_open;
+  logic [  3:0] spr_tx_credit_wait;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  3:0] spr_plane_rx_mask;
   logic [  3:0] spr_plane_active;
-  logic [  3:0] spr_tx_credit_wait;
   logic         spr_rx_valid;
   logic [  1:0] spr_rx_plane;
   logic [ 63:0] spr_rx_hdr;
@@ -220,6 +220,43 @@ module tb_spr_restart;
       if (pl_tx_valid[0] && swallow_now && tx_beat_q == 5'(CellBeats - 1)) owed++;
       pl_tx_credit[0] <= owed != 0;
       credits_owed    <= (owed != 0) ? owed - 1 : 0;
+    end
+  end
+
+  // Link credit wait against a credit count kept at the pins
+  localparam int CreditWait = 64;
+  int   model_credits[4];
+  int   model_beat[4];
+  int   no_credit[4];
+  int   wait_errors = 0;
+  logic [3:0] up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_credits <= '{default: 0};
+      model_beat    <= '{default: 0};
+      no_credit     <= '{default: 0};
+      up_q          <= '0;
+    end else begin
+      for (int p = 0; p < 4; p++) begin
+        automatic int count = model_credits[p];
+        if (pl_tx_valid[p] && model_beat[p] == 0 && count > 0) count--;
+        if (pl_tx_credit[p] && count < 2) count++;
+        if (up_q[p] && !spr_plane_up[p]) count = 0;
+        model_credits[p] <= count;
+        no_credit[p] <= (count != 0) ? 0 : no_credit[p] + 1;
+        if (!pl_tx_valid[p] || model_beat[p] == CellBeats - 1) model_beat[p] <= 0;
+        else model_beat[p] <= model_beat[p] + 1;
+
+        // a few cycles either side of 64 are allowed for the registers between the pins and the count
+        if (wait_errors < 4 && spr_tx_credit_wait[p] != (no_credit[p] >= CreditWait) &&
+            (no_credit[p] < CreditWait - 4 || no_credit[p] > CreditWait + 4)) begin
+          fail($sformatf("plane %0d credit wait %0b after %0d cycles without a link credit", p,
+                         spr_tx_credit_wait[p], no_credit[p]));
+          wait_errors <= wait_errors + 1;
+        end
+      end
+      up_q <= spr_plane_up;
     end
   end
 

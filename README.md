@@ -442,7 +442,7 @@ there without failing it.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
-- Deliberate test bugs: 30 rows are in `dv/mutants/mutants.tsv`. Four
+- Deliberate test bugs: 36 rows are in `dv/mutants/mutants.tsv`. Four
   were drawn on the previous release, two on rsf_ing against its unit test
   `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
   `top_link_loss`. This release moved the lines of M010, M015, M036 and the
@@ -457,6 +457,14 @@ there without failing it.
   (rsf_spr, the control cell's plane mask dropped from the plane choice)
   survived `top_link_loss`. Each needs a test that catches it, so the rows of
   rsf_sm and rsf_spr do not run in CI yet.
+  M037 to M042 are drawn on the refusal of a go for a head whose flush has
+  begun and on the link credit wait. Run alone with `scripts/mutants.sh`, all
+  six are killed, by `ing_go_flush_race`, `crd_dead_link` and
+  `spr_restart_ctrl`. M039 (a flush step while the update of the first step
+  still sits in rsf_ing) and M041 (the 64-cycle compare of the credit wait
+  inverted) survived until `ing_go_flush_race` and the spr_restart bench
+  gained checks of those two rules. The spr unit tests all pass, but spr is
+  not among the CI units, so M041 does not run in CI.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
   `top_ctl_flood` and `top_flush_ctl_burst` both declare. The other runs
