@@ -28,6 +28,13 @@ run_row() {
   local id="$1" unit file line old new test copy result
   IFS=$'\t' read -r _ unit file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   copy="$out/$id"
+
+  # a test that fails on the clean tree would count every fault as killed
+  if sed -e 's/#.*//' dv/known_failures.list 2> /dev/null | awk '{print $1}' | grep -qx "$test"; then
+    echo "NOTRUN   $id $file:$line $test is a known failure" > "$out/$id.result"
+    return
+  fi
+
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
