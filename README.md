@@ -117,8 +117,8 @@ part of `make synth`.
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (2,150 of 2,165), 85.9% of branches (61,223 of 71,267, missed), 20 of 23 cover points hit (missed). Measured before the refresh check was told of the safety monitor, so `top_ram_fault` left no data | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,744 bits protected. Unprotected with a reason: 12,986 data-path, 5,762 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 277,537 cells and 57,954 flip-flops on this release's RTL. rsf_crd 109,758, rsf_spr 44,210, rsf_rob 41,993, rsf_ing 37,220, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,241, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (231,701 cells and 46,346 flip-flops on the RTL before the destination peer word and the owed refresh) | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on the RTL before the destination peer word and the owed refresh (302,981 cells after repair, total negative slack -21,910 ns), worst in rsf_rob. Per unit: rsf_rob -14.3, rsf_csr -11.6, rsf_ing -10.8, rsf_crd -8.9, rsf_rsm -7.2, rsf_spr -4.3, rsf_sm -3.4, rsf_cal -0.5 ns. Not run on this release's RTL | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 279,996 cells and 58,040 flip-flops on this release's RTL. rsf_crd 111,576, rsf_spr 43,833, rsf_rob 41,993, rsf_ing 38,225, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on this release's RTL (367,219 cells after repair, total negative slack -38,817 ns), worst in rsf_crd. Per unit: rsf_crd -14.3, rsf_rob -13.3, rsf_ing -11.8, rsf_rsm -9.7, rsf_csr -9.6, rsf_spr -5.8, rsf_sm -5.1, rsf_cal -0.8 ns | `make synth` |
 
 ## Known issues
 
@@ -127,27 +127,26 @@ Tests listed in `dv/known_failures.list` run in `make test` and are reported
 there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
-  described in the history of this list. The Yosys part of `make synth` on
-  this release's RTL gives 277,537 cells and 57,954 flip-flops before
-  repair, against 150,000 and 20,000. rsf_crd grew from 32,388 to 109,758
-  cells (25,497 flip-flops), because the source and destination tables now
-  hold one word of four flows per peer. Their 16-word tables fall below the
-  RAM wrapper's size for a macro, so they are flip-flops, and each compute
-  stage has four copies of the flow rules. The table split that "Accesses
-  per cycle" in `doc/architecture.rst` names, or macros for these tables,
-  would win most of that back. rsf_crd, rsf_spr (44,210), rsf_rob (41,993)
-  are over the unit limit of 40,000, then rsf_ing 37,220, rsf_rsm 30,250,
-  rsf_csr 10,448, rsf_cal 3,241 and rsf_sm 412. The timing part of
-  `make synth`, run on the RTL before the destination peer word and the
-  owed refresh, gave -14.3 ns after repair (302,981 cells, total negative
-  slack -21,910 ns), worst in the parity register of a pipeline stage of
-  the resequencer (`u_rob/u_pipe`), then a drop counter of rsf_csr
-  (-11.6 ns), the cell buffer macros of rsf_ing (-10.8 ns), rsf_crd
-  (-8.9 ns), rsf_rsm (-7.2 ns), rsf_spr (-4.3 ns), rsf_sm (-3.4 ns) and
-  rsf_cal (-0.5 ns). It was not run on this
-  release's RTL. Earlier runs of single units with
-  `make synth RSF_TOP=<unit>` showed that unit slack moves by about 3 ns
-  between runs from placement alone. `make pnr` has not been run.
+  described in the history of this list. `make synth` on this release's
+  RTL gives 279,996 cells and 58,040 flip-flops before repair, against
+  150,000 and 20,000. rsf_crd has 111,576 cells (25,578 flip-flops),
+  because the source and destination tables hold one word of four flows
+  per peer. Their 16-word tables fall below the RAM wrapper's size for a
+  macro, so they are flip-flops, and each compute stage has four copies of
+  the flow rules. The table split that "Accesses per cycle" in
+  `doc/architecture.rst` names, or macros for these tables, would win most
+  of that back. rsf_crd, rsf_spr (43,833) and rsf_rob (41,993) are over
+  the unit limit of 40,000, then rsf_ing 38,225, rsf_rsm 30,250, rsf_csr
+  10,448, rsf_cal 3,254 and rsf_sm 412. After repair the worst setup slack
+  is -14.3 ns (367,219 cells, total negative slack -38,817 ns), worst at
+  the parity register of the grant lane push of the destination table
+  (`u_crd/u_dst/u_out`), then a pipeline stage of the resequencer
+  (-13.3 ns), the update register of the VOQ table in rsf_ing (-11.8 ns),
+  a window state register of rsf_rsm (-9.7 ns), a drop counter of rsf_csr
+  (-9.6 ns), rsf_spr (-5.8 ns), rsf_sm (-5.1 ns) and rsf_cal (-0.8 ns).
+  Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
+  that unit slack moves by about 3 ns between runs from placement alone.
+  `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
   two attempts. On this release's RTL `top_plane_kill` reads 4,479 cycles,
   `top_link_kill` 4,224 and `top_sched_plane_loss` 4,607 against 4,096
