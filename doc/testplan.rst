@@ -298,6 +298,12 @@ window model.
        test that an offer resting only on planes that cannot take it moves
        within two cycles when another plane can.
      - ``crd_dead_link``
+   * - The same four endpoints and load, but peer 1 receives only on one
+       random plane, and it is that plane's transmit link that dies, twice
+       under traffic (``KA_TIMEOUT`` 1,024, then 2,560). Nothing can reach
+       peer 1 until its plane goes down, but peers 2 and 3 must still get a
+       control cell at least every ``REFRESH`` plus 82 cycles.
+     - ``crd_dead_link_lone_plane``
    * - Sixteen endpoints, ``REFRESH`` 360, and every peer sends a control
        cell every 100 to 300 cycles, no faster than four planes carry them.
        Packets of 16 to 32 cells are queued, two in three for one peer,

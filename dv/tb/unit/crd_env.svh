@@ -139,6 +139,7 @@ class crd_env;
   // control cells
   int tx_seq[RSF_NUM_EP];
   int last_take[RSF_NUM_EP];
+  int last_unreached[RSF_NUM_EP];
   int last_ann[RSF_NUM_EP][RSF_NUM_PLANES];
   int takes;
   bit ready_prev;
@@ -227,6 +228,7 @@ class crd_env;
       tx_seq[p] = 0;
       hold_peer[p] = 0;
       last_take[p] = -1000;
+      last_unreached[p] = -1000;
       trk_valid[p] = 0;
       trk_seq[p] = 0;
       for (int pl = 0; pl < RSF_NUM_PLANES; pl++) last_ann[p][pl] = 0;
@@ -776,12 +778,22 @@ class crd_env;
                              cycle - max2(last_ann[p][pl], enable_cycle)));
               last_ann[p][pl] = cycle;
             end
-        end else if (cycle - max2(last_take[p], quiet_end) > refresh + 160) begin
+        end else if (dead_only(p)) begin
+          last_unreached[p] = cycle;
+        end else if (cycle - max2(max2(last_take[p], last_unreached[p]), quiet_end) > refresh + 160)
+        begin
           fail($sformatf("no control cell to peer %0d for %0d cycles", p,
-                         cycle - max2(last_take[p], quiet_end)));
+                         cycle - max2(max2(last_take[p], last_unreached[p]), quiet_end)));
           last_take[p] = cycle;
         end
       end
+  endfunction
+
+  // A peer that hears only on the dead plane among the active ones cannot be
+  // reached until that plane goes down
+  function bit dead_only(int p);
+    bit [3:0] heard = 4'(rx_mask_seen[p]) & plane_active;
+    return dead_plane >= 0 && heard == (4'b1 << dead_plane);
   endfunction
 
   // Syncs go to rob one at a time and waiting windows are retried round robin,

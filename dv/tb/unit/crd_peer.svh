@@ -5,6 +5,8 @@ class crd_peer;
   crd_env env;
   int id;
   bit auto_ctl;
+  // receive mask carried by this peer's control cells
+  int rx_mask;
 
   // life cycle
   int silent_until;
@@ -46,6 +48,7 @@ class crd_peer;
     env = owner;
     id = index;
     auto_ctl = 1;
+    rx_mask = 15;
     pkt_pct = 0;
     max_len = RSF_MAX_PKT_CELLS;
     cells_sent = 0;
@@ -184,6 +187,7 @@ class crd_peer;
 
   function crd_msg build(int now);
     crd_msg m = new();
+    m.rx_mask = rx_mask;
     for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
       bit credit = env.class_is_credit(c);
       int head = s_pkts[c].size() != 0 ? s_pkts[c][0] : 0;
