@@ -73,6 +73,7 @@ module tb_top;
   tb_top_plane_join_withheld u_top_plane_join_withheld ();
   tb_top_echo_before_accept u_top_echo_before_accept ();
   tb_top_ctl_flood u_top_ctl_flood ();
+  tb_top_flush_go_race u_top_flush_go_race ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -145,6 +146,7 @@ module tb_top;
     known |= (chosen == "top_plane_join_withheld");
     known |= (chosen == "top_echo_before_accept");
     known |= (chosen == "top_ctl_flood");
+    known |= (chosen == "top_flush_go_race");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -66,6 +66,7 @@ dv/top/top_plane_join_slow/tb_top_plane_join_slow.sv
 dv/top/top_plane_join_withheld/tb_top_plane_join_withheld.sv
 dv/top/top_echo_before_accept/tb_top_echo_before_accept.sv
 dv/top/top_ctl_flood/tb_top_ctl_flood.sv
+dv/top/top_flush_go_race/tb_top_flush_go_race.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
