@@ -211,6 +211,22 @@ window model.
        never left, every packet that started leaves whole, and the links
        average at least three control cells per 18 cycles.
      - ``top_ctl_flood``
+   * - Sixteen endpoints at one source, twelve of them stand-ins that send
+       control cells every 100 to 300 cycles, with ``REFRESH`` 344 at the
+       source, 240 to 300 at the peer that falls silent and 320 to 400 at
+       the other two. The source's host keeps four
+       packets of one to three cells at the port (each count equally likely),
+       two in three for one peer, in all four classes. That peer falls silent
+       toward the source until ``ING_FLUSH`` moves and speaks again 200 to
+       800 cycles later, 96 times with 2,500 cycles between, and after the
+       last time one packet of each class for it must arrive. Every credit
+       cell to the peer belongs to a packet whose SOP cell left before it,
+       in sequence order, every packet that started is delivered, and
+       ``ING_FLUSH`` grows by exactly the cells of the packets for the peer
+       that never left. The peer counts no reassembly drop and no assertion
+       fires. With ``+sva_off`` the assertions are switched off, so the
+       test's own checks judge the run alone.
+     - ``top_loss_go_flush``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
@@ -270,6 +286,18 @@ window model.
        planes the peer still receives on, and it is taken once rsf_spr takes
        control cells again.
      - ``crd_offer_mask_change``
+   * - Four endpoints, ``REFRESH`` 400, every flow backlogged and control
+       cells taken as in ``crd_refresh_load``. The transmit link of a random
+       plane dies once in the quiet period and twice under traffic, and under
+       traffic its plane goes down ``KA_TIMEOUT`` later (1,024, then 2,560)
+       and comes back 400 cycles after that. rsf_spr is modelled to report
+       the link waiting for a credit 64 cycles after it died. Every peer must
+       get an announcement at least every 192 cycles in the quiet period, and
+       a control cell at least every ``REFRESH`` plus 82 cycles under
+       traffic. The assertion ``a_offer_moves`` checks in every unit and top
+       test that an offer resting only on planes that cannot take it moves
+       within two cycles when another plane can.
+     - ``crd_dead_link``
    * - Sixteen endpoints, ``REFRESH`` 360, and every peer sends a control
        cell every 100 to 300 cycles, no faster than four planes carry them.
        Packets of 16 to 32 cells are queued, two in three for one peer,
@@ -331,6 +359,16 @@ window model.
    * - The same at the top level under traffic. Every packet offered after
        the enable arrives, and the host port drains.
      - ``top_ing_disable_mid_packet``
+   * - rsf_ing with the source pipeline of rsf_crd. A go is asked for in the
+       cycle after the first flush step of a lost peer's 6-cell head, and
+       after the flush step of a single-cell head while ``EP_COUNT`` drops
+       and grows back. Both gos are refused, nothing is charged, the heads
+       are flushed whole and the next packet of each VOQ leaves whole. A
+       charge behind a busy head answered in the first cycle of a disable
+       makes that packet flushed too. No flush step of a VOQ is made while
+       its bit of ``crd_voq_flush_wait`` is set or the update of its first
+       flush step still sits in rsf_ing's update register.
+     - ``ing_go_flush_race``
    * - With 2,046 cells queued, a credit packet whose last cell the buffer
        refuses is followed by a 64-byte scheduled packet, which must be
        taken within 16 cycles.
@@ -522,7 +560,9 @@ expected values computed in the testbench.
        ``TX_SCHED_MISS``. A refused keepalive goes in the next slot. A kept
        credit cell whose VOQ turns scheduled while the plane stays down past
        the mode change hold is still sent, and the VOQ's cells change kind
-       only a full hold apart.
+       only a full hold apart. On every plane ``spr_tx_credit_wait`` must
+       follow a credit count kept at the pins, set once the count has been
+       zero for 64 cycles and clear before, within four cycles either way.
      - ``spr_restart_ctrl``, ``spr_restart_sched``,
        ``spr_restart_keepalive``, ``spr_restart_mode_hold``
    * - The same bench with credit traffic to a peer that has not confirmed
@@ -711,6 +751,20 @@ Planes
    * - The same with the link from plane 3 under full load. Every endpoint
        is back to 4 Gb/s within two refresh periods.
      - ``top_link_kill``
+   * - Endpoint 0 runs with ``REFRESH`` of 320 to 500, the same on every
+       endpoint, while all four endpoints send credit packets of 64 to
+       1,500 bytes to each other in all classes. 3,000 to 5,000 cycles into
+       the traffic both directions of its link to one plane die, so the
+       plane takes none of its cells, returns no link credit and delivers
+       nothing to it. Once the plane is down at endpoint 0 and 2,048 cycles
+       have passed, the link comes back and credit cells must use the plane
+       again both ways. This runs once with ``KA_TIMEOUT`` 1,024 and once
+       with 2,560. The gap between two control cells from endpoint 0 to a
+       peer, taken where a plane accepts them, must never pass ``REFRESH``
+       plus 512 cycles, the margin of the crd refresh checker. No peer may
+       hear nothing from endpoint 0 for six refresh ticks or grow
+       ``ING_FLUSH``, and every packet is delivered or counted.
+     - ``top_link_dead_refresh``
    * - A data cell header and a control cell header are corrupted. Both are
        dropped and counted, and the packet behind the data cell is never
        delivered.

@@ -73,6 +73,9 @@ module tb_top;
   tb_top_plane_join_withheld u_top_plane_join_withheld ();
   tb_top_echo_before_accept u_top_echo_before_accept ();
   tb_top_ctl_flood u_top_ctl_flood ();
+  tb_top_link_dead_refresh u_top_link_dead_refresh ();
+  tb_top_announce_blocked_plane u_top_announce_blocked_plane ();
+  tb_top_loss_go_flush u_top_loss_go_flush ();
   tb_top_flush_go_race u_top_flush_go_race ();
 
   // An unknown test name would otherwise idle until the watchdog
@@ -146,6 +149,9 @@ module tb_top;
     known |= (chosen == "top_plane_join_withheld");
     known |= (chosen == "top_echo_before_accept");
     known |= (chosen == "top_ctl_flood");
+    known |= (chosen == "top_link_dead_refresh");
+    known |= (chosen == "top_announce_blocked_plane");
+    known |= (chosen == "top_loss_go_flush");
     known |= (chosen == "top_flush_go_race");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end

@@ -66,6 +66,9 @@ dv/top/top_plane_join_slow/tb_top_plane_join_slow.sv
 dv/top/top_plane_join_withheld/tb_top_plane_join_withheld.sv
 dv/top/top_echo_before_accept/tb_top_echo_before_accept.sv
 dv/top/top_ctl_flood/tb_top_ctl_flood.sv
+dv/top/top_link_dead_refresh/tb_top_link_dead_refresh.sv
+dv/top/top_announce_blocked_plane/tb_top_announce_blocked_plane.sv
+dv/top/top_loss_go_flush/tb_top_loss_go_flush.sv
 dv/top/top_flush_go_race/tb_top_flush_go_race.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv

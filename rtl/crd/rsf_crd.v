@@ -25,6 +25,7 @@ module rsf_crd (
     ing_voq_upd_head_sched,
     ing_voq_upd_head_new,
     ing_voq_upd_next_len,
+    ing_voq_upd_flush_sop,
     ing_voq_nonempty,
     ing_voq_sched,
     crd_upd_ready,
@@ -36,6 +37,7 @@ module rsf_crd (
     crd_go_len,
     crd_voq_elig,
     crd_voq_more,
+    crd_voq_flush_wait,
     spr_ctl_ready,
     spr_ctl_rx_valid,
     spr_ctl_rx_src,
@@ -43,6 +45,7 @@ module rsf_crd (
     spr_ctl_rx_payload,
     spr_plane_rx_mask,
     spr_plane_active,
+    spr_tx_credit_wait,
     crd_quiet,
     crd_ctl_valid,
     crd_ctl_peer,
@@ -113,6 +116,7 @@ module rsf_crd (
   input wire ing_voq_upd_head_sched;
   input wire ing_voq_upd_head_new;
   input wire [RSF_SIZE_W-1:0] ing_voq_upd_next_len;
+  input wire ing_voq_upd_flush_sop;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_nonempty;
   input wire [RSF_NUM_VOQ-1:0] ing_voq_sched;
   output wire crd_upd_ready;
@@ -124,6 +128,7 @@ module rsf_crd (
   output wire [RSF_SIZE_W-1:0] crd_go_len;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_elig;
   output wire [RSF_NUM_VOQ-1:0] crd_voq_more;
+  output wire [RSF_NUM_VOQ-1:0] crd_voq_flush_wait;
   input wire spr_ctl_ready;
   input wire spr_ctl_rx_valid;
   input wire [RSF_EP_W-1:0] spr_ctl_rx_src;
@@ -131,6 +136,7 @@ module rsf_crd (
   input wire [RSF_CTL_BODY_W-1:0] spr_ctl_rx_payload;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_rx_mask;
   input wire [RSF_NUM_PLANES-1:0] spr_plane_active;
+  input wire [RSF_NUM_PLANES-1:0] spr_tx_credit_wait;
   output wire crd_quiet;
   output wire crd_ctl_valid;
   output wire [RSF_EP_W-1:0] crd_ctl_peer;
@@ -333,6 +339,7 @@ module rsf_crd (
       .ing_voq_upd_head_sched(ing_voq_upd_head_sched),
       .ing_voq_upd_head_new  (ing_voq_upd_head_new),
       .ing_voq_upd_next_len  (ing_voq_upd_next_len),
+      .ing_voq_upd_flush_sop (ing_voq_upd_flush_sop),
       .ing_voq_nonempty      (ing_voq_nonempty),
       .spr_go_valid          (spr_go_valid),
       .spr_go_voq            (spr_go_voq),
@@ -342,6 +349,7 @@ module rsf_crd (
       .crd_go_len            (crd_go_len),
       .crd_voq_elig          (crd_voq_elig),
       .crd_voq_more          (crd_voq_more),
+      .crd_voq_flush_wait    (crd_voq_flush_wait),
       .lane_valid            (src_lane_valid),
       .lane_peer             (lane_peer),
       .lane_bits             (src_lane_bits),
@@ -471,6 +479,7 @@ module rsf_crd (
       .csr_quiet           (csr_quiet),
       .spr_plane_rx_mask   (spr_plane_rx_mask),
       .spr_plane_active    (spr_plane_active),
+      .spr_tx_credit_wait  (spr_tx_credit_wait),
       .spr_ctl_rx_valid    (spr_ctl_rx_valid),
       .spr_ctl_rx_src      (spr_ctl_rx_src),
       .spr_ctl_rx_seq      (spr_ctl_rx_seq),

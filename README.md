@@ -105,9 +105,9 @@ part of `make synth`.
 | Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.2% | `make test` |
 | Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
 | The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 4,607 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,903 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 2,880 cycles | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 6,015 cycles (missed) | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 4,479 cycles (missed). Over 2,048-cycle windows, printed for comparison, 2,623 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 4,224 cycles (missed) | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 4,607 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
@@ -117,8 +117,8 @@ part of `make synth`.
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (2,150 of 2,165), 85.9% of branches (61,223 of 71,267, missed), 20 of 23 cover points hit (missed). Measured before the refresh check was told of the safety monitor, so `top_ram_fault` left no data | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,744 bits protected. Unprotected with a reason: 12,986 data-path, 5,762 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 277,537 cells and 57,954 flip-flops on this release's RTL. rsf_crd 109,758, rsf_spr 44,210, rsf_rob 41,993, rsf_ing 37,220, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,241, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits (231,701 cells and 46,346 flip-flops on the RTL before the destination peer word and the owed refresh) | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on the RTL before the destination peer word and the owed refresh (302,981 cells after repair, total negative slack -21,910 ns), worst in rsf_rob. Per unit: rsf_rob -14.3, rsf_csr -11.6, rsf_ing -10.8, rsf_crd -8.9, rsf_rsm -7.2, rsf_spr -4.3, rsf_sm -3.4, rsf_cal -0.5 ns. Not run on this release's RTL | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 279,996 cells and 58,040 flip-flops on this release's RTL. rsf_crd 111,576, rsf_spr 43,833, rsf_rob 41,993, rsf_ing 38,225, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on this release's RTL (367,219 cells after repair, total negative slack -38,817 ns), worst in rsf_crd. Per unit: rsf_crd -14.3, rsf_rob -13.3, rsf_ing -11.8, rsf_rsm -9.7, rsf_csr -9.6, rsf_spr -5.8, rsf_sm -5.1, rsf_cal -0.8 ns | `make synth` |
 
 ## Known issues
 
@@ -127,31 +127,38 @@ Tests listed in `dv/known_failures.list` run in `make test` and are reported
 there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
-  described in the history of this list. The Yosys part of `make synth` on
-  this release's RTL gives 277,537 cells and 57,954 flip-flops before
-  repair, against 150,000 and 20,000. rsf_crd grew from 32,388 to 109,758
-  cells (25,497 flip-flops), because the source and destination tables now
-  hold one word of four flows per peer. Their 16-word tables fall below the
-  RAM wrapper's size for a macro, so they are flip-flops, and each compute
-  stage has four copies of the flow rules. The table split that "Accesses
-  per cycle" in `doc/architecture.rst` names, or macros for these tables,
-  would win most of that back. rsf_crd, rsf_spr (44,210), rsf_rob (41,993)
-  are over the unit limit of 40,000, then rsf_ing 37,220, rsf_rsm 30,250,
-  rsf_csr 10,448, rsf_cal 3,241 and rsf_sm 412. The timing part of
-  `make synth`, run on the RTL before the destination peer word and the
-  owed refresh, gave -14.3 ns after repair (302,981 cells, total negative
-  slack -21,910 ns), worst in the parity register of a pipeline stage of
-  the resequencer (`u_rob/u_pipe`), then a drop counter of rsf_csr
-  (-11.6 ns), the cell buffer macros of rsf_ing (-10.8 ns), rsf_crd
-  (-8.9 ns), rsf_rsm (-7.2 ns), rsf_spr (-4.3 ns), rsf_sm (-3.4 ns) and
-  rsf_cal (-0.5 ns). It was not run on this
-  release's RTL. Earlier runs of single units with
-  `make synth RSF_TOP=<unit>` showed that unit slack moves by about 3 ns
-  between runs from placement alone. `make pnr` has not been run.
+  described in the history of this list. `make synth` on this release's
+  RTL gives 279,996 cells and 58,040 flip-flops before repair, against
+  150,000 and 20,000. rsf_crd has 111,576 cells (25,578 flip-flops),
+  because the source and destination tables hold one word of four flows
+  per peer. Their 16-word tables fall below the RAM wrapper's size for a
+  macro, so they are flip-flops, and each compute stage has four copies of
+  the flow rules. The table split that "Accesses per cycle" in
+  `doc/architecture.rst` names, or macros for these tables, would win most
+  of that back. rsf_crd, rsf_spr (43,833) and rsf_rob (41,993) are over
+  the unit limit of 40,000, then rsf_ing 38,225, rsf_rsm 30,250, rsf_csr
+  10,448, rsf_cal 3,254 and rsf_sm 412. After repair the worst setup slack
+  is -14.3 ns (367,219 cells, total negative slack -38,817 ns), worst at
+  the parity register of the grant lane push of the destination table
+  (`u_crd/u_dst/u_out`), then a pipeline stage of the resequencer
+  (-13.3 ns), the update register of the VOQ table in rsf_ing (-11.8 ns),
+  a window state register of rsf_rsm (-9.7 ns), a drop counter of rsf_csr
+  (-9.6 ns), rsf_spr (-5.8 ns), rsf_sm (-5.1 ns) and rsf_cal (-0.8 ns).
+  Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
+  that unit slack moves by about 3 ns between runs from placement alone.
+  `make pnr` has not been run.
 - Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. On this release's RTL `top_plane_kill` reads 4,607 cycles,
-  `top_link_kill` 2,880 and `top_sched_plane_loss` 6,015 against 4,096
-  (`make test` seeds, one build, single runs). The RTL before the owed
+  two attempts. On this release's RTL `top_plane_kill` reads 4,479 cycles,
+  `top_link_kill` 4,224 and `top_sched_plane_loss` 4,607 against 4,096
+  (`make test` seeds, one build, single runs). Before control cells moved
+  off a plane whose transmitter waits for a link credit they read 4,607,
+  2,880 and 6,015, and `top_link_kill` read 2,688 and 2,944 at seeds 1 and
+  2, where it now reads 3,776 and 6,016. In that test ep2's control cells
+  now leave on the healthy planes while its dead link keeps plane 3 active
+  for about 1,000 cycles. The peers therefore keep getting grants and
+  sending toward ep2 on plane 3 until its new receive mask reaches them,
+  and 24 to 28 packets are lost there instead of 14 to 16, the likely
+  reason for the slower recovery (not traced). The RTL before the owed
   refresh and the destination peer word read 5,375, 4,992 and 15,935 there, and 8,575 and 8,319, 3,072 and 3,072,
   and 6,015 and 3,839 at seeds 1 and 2. The previous
   release's RTL with its own testbench reads 6,399 for
@@ -195,8 +202,8 @@ there without failing it.
   delivers whole packets and one 1,500-byte packet is 0.75 Gb/s of such a
   window. The tests judge recovery over 1,024-cycle windows held for 2,048
   cycles and print the figure over 2,048-cycle windows for comparison
-  (3,903 cycles for `top_plane_kill`). `top_plane_kill` and
-  `top_sched_plane_loss` are listed in `dv/known_failures.list`.
+  (2,623 cycles for `top_plane_kill`). `top_plane_kill`, `top_link_kill`
+  and `top_sched_plane_loss` are listed in `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
@@ -317,15 +324,6 @@ there without failing it.
   at most 64 cells and twelve packets need 108 to 384. So 8 or 9 BE packets
   still leave before the last GC packet in `top_gc_before_be`, each while
   the GC VOQ holds no credit for its next packet, which the rule allows.
-- A control cell offered on a plane that the peer drops from its receive
-  mask now moves to the planes the peer still receives on. A restart
-  announcement of the quiet period keeps the plane of its round, so one
-  whose plane stays up but leaves the peer's receive mask still waits, and
-  every later control cell waits behind it. No test makes that case.
-- When a peer's loss starts, rsf_crd can still give a go from its old flow
-  word for a head that rsf_ing has just started flushing, before the flow is
-  unsynced. The assertion `a_flushing_not_busy` flags it, and no test has hit
-  it.
 - A close cell only ends a drain that has already started. One that arrives
   before the control cell removing its plane is ignored, and the gaps of that
   source wait for `GAP_TIMEOUT`, so cells are delayed but not lost.
@@ -443,7 +441,7 @@ there without failing it.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
-- Deliberate test bugs: 30 rows are in `dv/mutants/mutants.tsv`. Four
+- Deliberate test bugs: 36 rows are in `dv/mutants/mutants.tsv`. Four
   were drawn on the previous release, two on rsf_ing against its unit test
   `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
   `top_link_loss`. This release moved the lines of M010, M015, M036 and the
@@ -458,6 +456,14 @@ there without failing it.
   (rsf_spr, the control cell's plane mask dropped from the plane choice)
   survived `top_link_loss`. Each needs a test that catches it, so the rows of
   rsf_sm and rsf_spr do not run in CI yet.
+  M037 to M042 are drawn on the refusal of a go for a head whose flush has
+  begun and on the link credit wait. Run alone with `scripts/mutants.sh`, all
+  six are killed, by `ing_go_flush_race`, `crd_dead_link` and
+  `spr_restart_ctrl`. M039 (a flush step while the update of the first step
+  still sits in rsf_ing) and M041 (the 64-cycle compare of the credit wait
+  inverted) survived until `ing_go_flush_race` and the spr_restart bench
+  gained checks of those two rules. The spr unit tests all pass, but spr is
+  not among the CI units, so M041 does not run in CI.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
   `top_ctl_flood` and `top_flush_ctl_burst` both declare. The other runs
