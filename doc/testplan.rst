@@ -227,6 +227,24 @@ window model.
        fires. With ``+sva_off`` the assertions are switched off, so the
        test's own checks judge the run alone.
      - ``top_loss_go_flush``
+   * - Four endpoints. The source's host keeps four packets of 64 to 192
+       bytes at the port, two in three for ep3, in all four classes. With
+       ``REFRESH`` 320 to 400, ten times the source's ``EP_COUNT`` drops to 3
+       at one boundary and returns to 4 at the next. Then, with the default
+       ``REFRESH``, ``CTRL.ENABLE`` is cleared 16 times for 10 to 1,500
+       cycles, and after the last enable
+       two packets of every flow must arrive. A SOP cell to ep3 must leave
+       within 20 cycles of a removal in at least one round, and likewise of
+       a disable. Every credit cell of the source belongs to a packet whose
+       SOP cell left before it, in sequence order. At most two packets to
+       ep3 start after a removal, and none later than 300 cycles after it. A
+       packet that started leaves whole unless a disable cut it, at most one
+       is cut per disable, and a packet that left whole after ep3's return
+       is delivered. ``ING_DEST`` counts the packets that reached the port
+       while ep3 was removed, and ``ING_FLUSH`` the unsent cells of the
+       others that never left or were cut, each packet within 40 cycles of
+       a count change going to one counter or the other.
+     - ``top_flush_go_race``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16
