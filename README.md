@@ -441,29 +441,21 @@ there without failing it.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
-- Deliberate test bugs: 36 rows are in `dv/mutants/mutants.tsv`. Four
-  were drawn on the previous release, two on rsf_ing against its unit test
-  `ing_basic`, one on rsf_sm against `top_latent` and one on rsf_spr against
-  `top_link_loss`. This release moved the lines of M010, M015, M036 and the
-  destination rows M030 to M032 to follow edits, and M014 now names the
-  update valid of the new `rsf_crd_dst_out`. The CI rows were run by
-  `.ci/run` on this release's RTL, four at a time, 27 killed and M030
-  waived. Every row that ran is caught by its test except M030, a
-  push of a window onto the grant scheduler's active list that only saves
-  one or two cycles, which is waived with its reason in
-  `dv/mutants/waivers.tsv`. The ing rows M033 and M034 are killed by `ing_basic`. M035
-  (rsf_sm, test vector request tied low) survived `top_latent` and M036
-  (rsf_spr, the control cell's plane mask dropped from the plane choice)
-  survived `top_link_loss`. Each needs a test that catches it, so the rows of
-  rsf_sm and rsf_spr do not run in CI yet.
-  M037 to M042 are drawn on the refusal of a go for a head whose flush has
-  begun and on the link credit wait. Run alone with `scripts/mutants.sh`, all
-  six are killed, by `ing_go_flush_race`, `crd_dead_link` and
-  `spr_restart_ctrl`. M039 (a flush step while the update of the first step
-  still sits in rsf_ing) and M041 (the 64-cycle compare of the credit wait
-  inverted) survived until `ing_go_flush_race` and the spr_restart bench
-  gained checks of those two rules. The spr unit tests all pass, but spr is
-  not among the CI units, so M041 does not run in CI.
+- Deliberate test bugs: 36 rows are in `dv/mutants/mutants.tsv`, each a
+  one-line fault applied to a copy of the tree. Rows of the units in
+  `dv/mutants/ci_units.list` run in CI. On the previous release's RTL
+  `.ci/run` caught 27 of them and waived M030, a push of a window onto the
+  grant scheduler's active list that only saves one or two cycles, with its
+  reason in `dv/mutants/waivers.tsv`. M035 (rsf_sm, test vector request
+  tied low) survives `top_latent` and M036 (rsf_spr, the control cell's
+  plane mask dropped from the plane choice) survives `top_link_loss` on
+  this release's RTL, so the rows of rsf_sm and rsf_spr do not run in CI.
+  The new rows M037 to M042 sit on the refusal of a go for a head whose
+  flush has begun and on the link credit wait. Run alone on this release's
+  RTL, all six are caught, by `ing_go_flush_race`, `crd_dead_link` and
+  `spr_restart_ctrl`. A row whose test is listed in
+  `dv/known_failures.list` is reported as not run, because that test fails
+  without the fault.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
   `top_ctl_flood` and `top_flush_ctl_burst` both declare. The other runs
