@@ -447,9 +447,10 @@ there without failing it.
   `.ci/run` caught 27 of them and waived M030, a push of a window onto the
   grant scheduler's active list that only saves one or two cycles, with its
   reason in `dv/mutants/waivers.tsv`. M035 (rsf_sm, test vector request
-  tied low) survives `top_latent` and M036 (rsf_spr, the control cell's
-  plane mask dropped from the plane choice) survives `top_link_loss` on
-  this release's RTL, so the rows of rsf_sm and rsf_spr do not run in CI.
+  tied low) survived `top_latent` on the previous release, and M036
+  (rsf_spr, the control cell's plane mask dropped from the plane choice)
+  survives `top_link_loss` on this release's RTL, so the rows of rsf_sm and
+  rsf_spr do not run in CI.
   The new rows M037 to M042 sit on the refusal of a go for a head whose
   flush has begun and on the link credit wait. Run alone on this release's
   RTL, all six are caught, by `ing_go_flush_race`, `crd_dead_link` and
