@@ -441,6 +441,28 @@ there without failing it.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
+- A destination taken out by `EP_COUNT` for one superframe and then put
+  back loses packets (`top_flush_go_race`, seeds 196, 1 and 2). While it
+  is out, its control cells are refused and it hears nothing from the
+  source, so it can count the source lost and unsync its windows. After
+  the return the source sends at once, with no sync request, and the
+  destination drops the cells as `ROB_UNSYNCED`, 5 to 33 packets per
+  round. The specification does not say whether a destination removed by
+  `EP_COUNT` counts as lost at the source, so this is a gap in Peer loss
+  as much as in the design. Not traced. The same test also sees
+  `ING_FLUSH` grow by a few cells less over its disables than the unsent
+  cells of the packets that never left (47 against 55 at seed 1), which
+  may be the testbench's own accounting. No cell left without its SOP cell
+  and `a_flushing_not_busy` never fired in that test, before or after the
+  refusal of a go for a head whose flush has begun.
+- Every top-level figure moves when the set of testbench modules changes,
+  even with the same RTL and seed. `top_plane_kill` at seed 113 read 2,623
+  cycles on one build of this release's RTL and 13,503 on a build that
+  differed only by one more test module, and `top_throughput` put the
+  slowest endpoint below 4 Gb/s in 23 and in 59 of 360 windows. The random
+  initial values of `+verilator+rand+reset+2` and the tests' own random
+  draws are the likely reason, not checked. The figures in this README all
+  come from one build of the final tree.
 - Deliberate test bugs: 36 rows are in `dv/mutants/mutants.tsv`, each a
   one-line fault applied to a copy of the tree. Rows of the units in
   `dv/mutants/ci_units.list` run in CI. On the previous release's RTL
