@@ -458,8 +458,7 @@ there without failing it.
 - Every top-level figure moves when the set of testbench modules changes,
   even with the same RTL and seed. `top_plane_kill` at seed 113 read 2,623
   cycles on one build of this release's RTL and 13,503 on a build that
-  differed only by one more test module, and `top_throughput` put the
-  slowest endpoint below 4 Gb/s in 23 and in 59 of 360 windows. The random
+  differed only by one or two more test modules. The random
   initial values of `+verilator+rand+reset+2` and the tests' own random
   draws are the likely reason, not checked. The figures in this README all
   come from one build of the final tree.
