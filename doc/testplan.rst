@@ -761,6 +761,37 @@ Planes
        hear nothing from endpoint 0 for six refresh ticks or grow
        ``ING_FLUSH``, and every packet is delivered or counted.
      - ``top_link_dead_refresh``
+   * - Endpoint 2 restarts under traffic with ``REFRESH`` of 420 to 480,
+       200 more at its peers, and ``KA_TIMEOUT`` 2,560. Once every plane is
+       active in its quiet period, its link into one plane returns no more
+       credit until the plane goes down there, which must not happen within
+       ``KA_TIMEOUT`` of the last credit. While every plane is active, each
+       peer must get an announcement at least every 218 cycles, that is a
+       64-cycle round, the spacing S of 72 cycles, the 64-cycle credit wait
+       and one slot for the move. Credit cells toward endpoint 2 that are in
+       the plane 64 cycles before its down, or enter it until it is back,
+       may be lost. Then, in eight rounds, one plane delivers nothing to a
+       peer until the peer takes it down. The peer's control cells to
+       endpoint 2 are held in the planes, and the newest, which lacks the
+       plane in ``rx_mask``, is let through just after a control cell of
+       endpoint 2 to that peer has entered the plane before, so that the next
+       one is due on the dropped plane. The hold ends within four refresh
+       tick periods of endpoint 2 after the last control cell from the peer,
+       so the peer is never counted lost. Planes take 20 to 40 cycles here,
+       the peers send no data to endpoint 2, and the rounds start once what
+       they sent it before has been delivered, or after 4,000 cycles. Credit
+       cells of the peer that are in the dropped plane when the hold starts,
+       or enter it until the peer takes it down, may be lost, since the
+       peer's new ``tx_mask`` can overtake them. From 77 cycles after the new
+       mask has arrived, endpoint 2 must start no control or credit cell to
+       the peer on the dropped plane. A round reaches the case when the last
+       cell before the mask went on the plane before and the next did not go
+       on the dropped plane within those 77 cycles. The test prints the count
+       and fails when no round reaches it. Throughout, control cells to one
+       peer must be at most ``REFRESH`` plus 249 cycles apart, and before
+       the restart every control cell to a peer must take the plane after
+       that of the cell before. No peer may grow ``ING_FLUSH``.
+     - ``top_announce_blocked_plane``
    * - A data cell header and a control cell header are corrupted. Both are
        dropped and counted, and the packet behind the data cell is never
        delivered.
