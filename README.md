@@ -46,6 +46,7 @@ What is built and runs at the top level today:
   is not locked. VOQs of a lost peer or of a destination removed by an
   endpoint-count change are flushed whole packet by packet and the cells
   counted, and a disable flushes the packet that was started or charged.
+  A head whose flush has begun gets no go.
 - Spraying of one credit packet at a time over the active planes,
   guaranteed-credit before best-effort, started only on a go from the credit
   unit, which charges the whole packet in the same pass. A VOQ is charged
@@ -53,7 +54,8 @@ What is built and runs at the top level today:
   in their own calendar slot and plane with their own sequence numbers.
 - Four plane links with link credits, keepalives, the up/down state of every
   plane and the link restart rule. Control cells carry the sender's receive
-  and transmit masks and rotate over the planes.
+  and transmit masks, rotate over the planes and pass over a plane whose
+  transmitter has waited 64 cycles for a link credit.
 - The credit protocol for both roles on RAM tables, one pipeline per role:
   absolute requests and grants, refresh, sync epochs, restart announcements,
   peer loss, completion and extra grants under the 64-cell window bound and
