@@ -145,7 +145,12 @@ Control cells (rsf_crd and rsf_spr)
    rsf_crd builds the payload for one peer and holds it until rsf_spr takes
    it (``crd_ctl_valid``, ``crd_ctl_peer``, ``crd_ctl_plane_mask``,
    ``crd_ctl_refresh``, ``crd_ctl_payload``, ``spr_ctl_ready``). rsf_spr takes it in the cycle
-   the cell is loaded into a transmitter, not when it is chosen. It also
+   the cell is loaded into a transmitter, not when it is chosen. A cell is
+   chosen only on a plane of ``crd_ctl_plane_mask`` and loaded four cycles
+   later. When every plane the peer may use waits for a link credit, rsf_crd
+   withdraws the offer by clearing its plane mask and dropping
+   ``crd_ctl_valid`` eight cycles later, which leaves rsf_spr no cell in
+   flight for it. rsf_spr also
    flags each plane whose transmitter has waited 64 cycles for a link credit
    (``spr_tx_credit_wait``), and rsf_crd keeps control cells off those
    planes while another plane can take them. It writes

@@ -882,6 +882,14 @@ traffic, the cell offered on plane 2 moves to planes 0, 1 and 3 about 64
 cycles after the last credit, and the cells after it rotate over those three
 planes until plane 2 is back.
 
+When every plane a peer may use waits for a link credit, for example when the
+peer hears only on plane 2, that peer is not picked and keeps its pending cell
+and owed refresh until one of those planes gets a credit, goes down or leaves
+its receive mask. An offer already made to it gives way, with its planes
+cleared at once and the offer withdrawn eight cycles later, so the cells to
+the other peers are not held. This does not apply to announcements, which
+keep the plane of their round.
+
 A plane is open toward a peer once the peer has shown that it counts the plane
 in our transmit mask, because its loss rule only waits for such planes
 (`Resequencing and egress`_). ``mask_epoch`` steps in the cycle after our

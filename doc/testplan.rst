@@ -302,7 +302,10 @@ window model.
        random plane, and it is that plane's transmit link that dies, twice
        under traffic (``KA_TIMEOUT`` 1,024, then 2,560). Nothing can reach
        peer 1 until its plane goes down, but peers 2 and 3 must still get a
-       control cell at least every ``REFRESH`` plus 82 cycles.
+       control cell at least every ``REFRESH`` plus 82 cycles. The assertion
+       ``a_offer_gives_way`` checks in every unit and top test that an offer
+       whose every usable plane waits for a link credit is gone within ten
+       cycles, except an announcement.
      - ``crd_dead_link_lone_plane``
    * - Sixteen endpoints, ``REFRESH`` 360, and every peer sends a control
        cell every 100 to 300 cycles, no faster than four planes carry them.
@@ -340,7 +343,8 @@ window model.
        refresh. For 40 refresh periods every one of the fifteen peers must
        get a control cell at least every ``REFRESH`` cycles. The assertion
        ``a_refresh_offered`` checks every unit and top test for a peer that
-       is offered no control cell for ``REFRESH`` plus 512 cycles.
+       is offered no control cell for ``REFRESH`` plus 512 cycles, counted
+       while some plane the peer may use has a link credit.
      - ``crd_refresh_load``
    * - Ingress appends good packets whole, drops bad ones at ``tlast`` with
        their counters and keeps the VOQ table in step with the link RAM.

@@ -35,6 +35,8 @@ module rsf_crd_sva #(
     input logic [(1<<EP_W)-1:0] peer_enabled,
     input logic [      63:0] crd_voq_elig,
     input logic              crd_quiet,
+    input logic              announce_period,
+    input logic              ctl_restart,
     input logic              crd_sync_valid,
     input logic              rob_sync_ack_valid,
     input logic [HELD_W-1:0] rob_drain_cells,
@@ -189,11 +191,21 @@ module rsf_crd_sva #(
         list_overflow
     );
 
+  // An offer may be withdrawn once its plane mask has been empty for five
+  // cycles, because rsf_spr claims a cell only on a plane of the mask and
+  // loads it four cycles later.
+  logic [2:0] ctl_unplaned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_unplaned_q <= '0;
+    else if (!crd_ctl_valid || crd_ctl_plane_mask != '0) ctl_unplaned_q <= '0;
+    else if (ctl_unplaned_q != 3'd7) ctl_unplaned_q <= ctl_unplaned_q + 3'd1;
+  end
+
   a_ctl_held :
   assert property (@(posedge clk) disable iff (!rst_n || !csr_enable)
-      (crd_ctl_valid && !spr_ctl_ready) |=> (crd_ctl_valid && $stable(
-      crd_ctl_peer
-  )))
+      (crd_ctl_valid && !spr_ctl_ready && !(crd_ctl_plane_mask == '0 && ctl_unplaned_q >= 3'd4))
+      |=> (crd_ctl_valid && $stable(crd_ctl_peer)))
   else $error("rsf_crd control cell dropped before spr took it");
 
   // The hints are registered from the flow words, so they fall one cycle
@@ -234,8 +246,8 @@ module rsf_crd_sva #(
     );
 
   // Cycles each enabled peer has gone without a control cell offered to it,
-  // counted while some plane is active and the safety monitor lets the
-  // endpoint send. A refresh tick, every REFRESH - 63
+  // counted while some plane it may use has a link credit and the safety
+  // monitor lets the endpoint send. A refresh tick, every REFRESH - 63
   // cycles, makes every peer owed at once, and the owed cells of the other
   // fifteen peers and the offer in hand can go first. Each of them needs at
   // most 32 cycles for its lane reads and the next slot of its plane, so we
@@ -249,6 +261,15 @@ module rsf_crd_sva #(
 
   int unsigned       unoffered_q[1<<EP_W];
   logic        [15:0] refresh_q;
+  logic [(1<<EP_W)-1:0] peer_ready;
+
+  for (genvar k = 0; k < (1 << EP_W); k++) begin : g_peer_ready
+    logic [3:0] heard;
+    logic [3:0] reach;
+    assign heard = peer_rx_mask[k*4+:4] & plane_active;
+    assign reach = (heard != '0) ? heard : plane_active;
+    assign peer_ready[k] = (reach & ~tx_credit_wait) != '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,7 +281,7 @@ module rsf_crd_sva #(
         if (!run || sm_kill || !peer_enabled[k] || (crd_ctl_valid && crd_ctl_peer == EP_W'(k)) ||
             csr_refresh != refresh_q)
           unoffered_q[k] <= 0;
-        else if (plane_active != '0) unoffered_q[k] <= unoffered_q[k] + 1;
+        else if (peer_ready[k]) unoffered_q[k] <= unoffered_q[k] + 1;
       end
     end
   end
@@ -306,6 +327,27 @@ module rsf_crd_sva #(
         offer_ready
     );
 
+  // Outside the quiet period, an offer whose every usable plane waits for a
+  // link credit clears its planes and is dropped eight cycles later, so it
+  // is gone within ten.
+  logic [3:0] offer_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_blocked_q <= '0;
+    else if (!crd_ctl_valid || announce_period || ctl_restart || offer_reach == '0 ||
+             offer_ready != '0 || spr_ctl_ready)
+      offer_blocked_q <= '0;
+    else if (offer_blocked_q != 4'd15) offer_blocked_q <= offer_blocked_q + 4'd1;
+  end
+
+  a_offer_gives_way :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_blocked_q <= 4'd10)
+  else
+    $error(
+        "rsf_crd kept the offer to peer %0d while every plane it may use waits for a link credit",
+        crd_ctl_peer
+    );
+
   a_quiet_no_elig :
   assert property (@(posedge clk) disable iff (!rst_n)
       crd_quiet && $past(crd_quiet) |-> (crd_voq_elig == '0))
@@ -333,6 +375,8 @@ bind rsf_crd rsf_crd_sva u_crd_sva (
     .peer_enabled      (u_msg.peer_enabled),
     .crd_voq_elig      (crd_voq_elig),
     .crd_quiet         (crd_quiet),
+    .announce_period   (u_msg.quiet),
+    .ctl_restart       (crd_ctl_payload[RSF_CTL_RESTART]),
     .crd_sync_valid    (crd_sync_valid),
     .rob_sync_ack_valid(rob_sync_ack_valid),
     .rob_drain_cells   (rob_drain_cells),

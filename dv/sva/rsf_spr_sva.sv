@@ -24,6 +24,7 @@ module rsf_spr_sva (
     input logic [  5:0] crd_go_len,
     input logic         crd_ctl_valid,
     input logic [  3:0] crd_ctl_peer,
+    input logic [  3:0] crd_ctl_plane_mask,
     input logic         spr_ctl_ready,
     input logic         spr_rx_valid,
     input logic         rob_rx_ready,
@@ -279,16 +280,27 @@ module rsf_spr_sva (
   a_kept_no_pop :
   assert property (ld_kept |-> ld_credit && !ing_cell_valid);
 
-  // Control cells from crd are held until taken
+  // Control cells from crd are held until taken or withdrawn.
   // The payload carries absolute fields and is rebuilt every cycle, so only
   // the request and its peer must hold.
   a_ctl_ready_valid :
   assert property (spr_ctl_ready |-> crd_ctl_valid);
 
-  // A disable withdraws the request, and nothing is sent while disabled
+  // A disable withdraws the request, and nothing is sent while disabled. crd
+  // may also withdraw an offer whose plane mask has been empty for five
+  // cycles, since no cell can be claimed for it by then.
+  logic [2:0] ctl_unplaned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_unplaned_q <= '0;
+    else if (!crd_ctl_valid || crd_ctl_plane_mask != '0) ctl_unplaned_q <= '0;
+    else if (ctl_unplaned_q != 3'd7) ctl_unplaned_q <= ctl_unplaned_q + 3'd1;
+  end
+
   a_ctl_held :
   assert property (disable iff (!rst_n || !csr_enable)
-      crd_ctl_valid && !spr_ctl_ready |=> crd_ctl_valid && $stable(crd_ctl_peer));
+      crd_ctl_valid && !spr_ctl_ready && !(crd_ctl_plane_mask == '0 && ctl_unplaned_q >= 3'd4)
+      |=> crd_ctl_valid && $stable(crd_ctl_peer));
 
   // crd hears of a control cell only once it is loaded, and keeps it otherwise
   a_ctl_taken_loaded :
@@ -482,6 +494,7 @@ bind rsf_spr rsf_spr_sva u_spr_sva (
     .crd_go_len       (crd_go_len),
     .crd_ctl_valid    (crd_ctl_valid),
     .crd_ctl_peer     (crd_ctl_peer),
+    .crd_ctl_plane_mask(crd_ctl_plane_mask),
     .spr_ctl_ready    (spr_ctl_ready),
     .spr_rx_valid     (spr_rx_valid),
     .rob_rx_ready     (rob_rx_ready),

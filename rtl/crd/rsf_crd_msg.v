@@ -143,6 +143,7 @@ module rsf_crd_msg (
 
   // Receive side
   wire [               RSF_NUM_EP-1:0] peer_enabled;
+  wire [               RSF_NUM_EP-1:0] peer_blocked;
   wire [             4*RSF_NUM_EP-1:0] peer_rx_mask_q;
   wire                                 refresh_tick;
   wire [   RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
@@ -186,6 +187,8 @@ module rsf_crd_msg (
   wire [           RSF_NUM_PLANES-1:0] offer_peer_mask;
   wire [           RSF_NUM_PLANES-1:0] offer_reach;
   wire [           RSF_NUM_PLANES-1:0] offer_usable;
+  wire                                 offer_blocked;
+  reg                                  give_way;
   wire [                          2:0] offer_step;
   wire [                    BodyW-1:0] body_q;
   reg  [                    BodyW-1:0] body_d;
@@ -203,11 +206,19 @@ module rsf_crd_msg (
 
   genvar e;
 
-  // enabled peers
+  // enabled peers, and those whose every plane waits for a link credit
   generate
     for (e = 0; e < RSF_NUM_EP; e = e + 1) begin : g_peer
+      wire [RSF_NUM_PLANES-1:0] heard;
+      wire [RSF_NUM_PLANES-1:0] reach;
+
       assign peer_enabled[e] = ({1'b0, e[RSF_EP_W-1:0]} < csr_ep_count) && csr_peer_en[e] &&
                                (csr_ep_id != e[RSF_EP_W-1:0]);
+
+      assign heard = peer_rx_mask_q[e*4+:4] & spr_plane_active;
+      assign reach = (heard != {RSF_NUM_PLANES{1'b0}}) ? heard : spr_plane_active;
+      assign peer_blocked[e] = (reach != {RSF_NUM_PLANES{1'b0}}) &&
+                               ((reach & ~spr_tx_credit_wait) == {RSF_NUM_PLANES{1'b0}});
     end
   endgenerate
 
@@ -322,7 +333,10 @@ module rsf_crd_msg (
                   (run && (refresh_tick || masks_moved || was_quiet_q))) begin
         pend_d[k] = 1'b1;
       end
-      eligible[k] = (pend_q[k] || owed_q[k]) && (gap_q[k*GapW+:GapW] == MinGap);
+      // A peer that only a waiting link can reach keeps its pending and owed
+      // bits and is passed over, so it cannot hold the cells of the others.
+      eligible[k] = (pend_q[k] || owed_q[k]) && (gap_q[k*GapW+:GapW] == MinGap) &&
+                    (quiet || !peer_blocked[k]);
     end
     if (run && src_trigger_valid) begin
       pend_d[src_trigger_peer] = 1'b1;
@@ -332,6 +346,9 @@ module rsf_crd_msg (
     end
     if (pick) begin
       pend_d[pick_idx] = 1'b0;
+    end
+    if (give_way) begin
+      pend_d[offer_peer] = 1'b1;
     end
     if (taken) begin
       gap_d[offer_peer*GapW+:GapW] = {GapW{1'b0}};
@@ -449,11 +466,15 @@ module rsf_crd_msg (
                        spr_plane_active;
   assign offer_usable = ((offer_reach & ~spr_tx_credit_wait) != {RSF_NUM_PLANES{1'b0}}) ?
                         (offer_reach & ~spr_tx_credit_wait) : offer_reach;
+  assign offer_blocked = !quiet && !body_q[RSF_CTL_RESTART] &&
+                         (offer_reach != {RSF_NUM_PLANES{1'b0}}) &&
+                         ((offer_reach & ~spr_tx_credit_wait) == {RSF_NUM_PLANES{1'b0}});
 
   always @* begin
     tx_state_d = tx_state_q;
     offer_d = offer_q;
     tx_bad = 1'b0;
+    give_way = 1'b0;
     case (tx_state_q)
       TxIdle: begin
         if (pick) begin
@@ -470,12 +491,27 @@ module rsf_crd_msg (
       TxOffer: begin
         if (taken) begin
           tx_state_d = TxIdle;
+        end else if (offer_blocked) begin
+          // Every plane the peer hears on waits for a link credit. We clear
+          // the planes first and drop the offer eight cycles later, because
+          // rsf_spr loads a cell four cycles after it claims it and needs
+          // the offer held until then. The read step count times the wait.
+          if (offer_planes != {RSF_NUM_PLANES{1'b0}}) begin
+            offer_d[3+:RSF_NUM_PLANES] = {RSF_NUM_PLANES{1'b0}};
+            offer_d[2:0] = 3'd0;
+          end else if (offer_step == 3'd7) begin
+            tx_state_d = TxIdle;
+            give_way = 1'b1;
+          end else begin
+            offer_d[2:0] = offer_step + 1'b1;
+          end
         end else if ((offer_planes & offer_usable) == {RSF_NUM_PLANES{1'b0}}) begin
           // The planes offered went down, left the peer's receive mask or
           // wait for a link credit. A dead link stays active until
           // KA_TIMEOUT, so the offer moves to the usable planes rather than
           // hold every later control cell that long.
           offer_d[3+:RSF_NUM_PLANES] = offer_usable;
+          offer_d[2:0] = 3'd0;
         end
       end
       default: begin
