@@ -55,7 +55,8 @@ What is built and runs at the top level today:
 - Four plane links with link credits, keepalives, the up/down state of every
   plane and the link restart rule. Control cells carry the sender's receive
   and transmit masks, rotate over the planes and pass over a plane whose
-  transmitter has waited 64 cycles for a link credit.
+  transmitter has waited 64 cycles for a link credit. A peer that only such
+  planes reach waits without holding the control cells of the others.
 - The credit protocol for both roles on RAM tables, one pipeline per role:
   absolute requests and grants, refresh, sync epochs, restart announcements,
   peer loss, completion and extra grants under the 64-cell window bound and
