@@ -1,4 +1,4 @@
-// Stand-in peers for the control flood cases
+// Stand-in peers for the top-level tests with sixteen endpoints
 
 localparam int SOURCE = 0;
 localparam int EP_COUNT = 16;
@@ -41,8 +41,7 @@ function automatic int rx_word(int p);
   return beat;
 endfunction
 
-// The includer builds the payload in its own stand_in_payload
-function automatic rsf_cell stand_in_cell(int peer);
+function automatic rsf_cell stand_in_cell(int peer, bit [RSF_CELL_BITS-1:0] payload);
   rsf_cell item = new;
   item.hdr = '0;
   item.hdr[RSF_HDR_DST_HI:RSF_HDR_DST_LO] = 4'(SOURCE);
@@ -53,10 +52,50 @@ function automatic rsf_cell stand_in_cell(int peer);
   item.hdr[RSF_HDR_SOP] = 1'b1;
   item.hdr[RSF_HDR_EOP] = 1'b1;
   item.hdr[RSF_HDR_CRC_HI:RSF_HDR_CRC_LO] = rsf_crc8(item.hdr[63:8]);
-  item.payload = stand_in_payload(peer);
+  item.payload = payload;
   ctl_seq[peer] = (ctl_seq[peer] + 1) % TB_SEQ_MOD;
   return item;
 endfunction
+
+// Requests every flow of the stand-in and grants SOURCE up to the next_seq it reported
+function automatic bit [RSF_CELL_BITS-1:0] basic_stand_in_payload(int peer);
+  bit [RSF_CELL_BITS-1:0] payload = '0;
+  for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+    int base = RSF_CTL_LANE_W * c;
+    payload[base+RSF_CTL_REQ_VALID] = 1'b1;
+    payload[base+RSF_CTL_REQ_SYNC] = !own_synced[peer][c];
+    payload[base+RSF_CTL_REQ_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(own_epoch[peer][c]);
+    if (request_seen[peer][c]) begin
+      payload[base+RSF_CTL_GNT_VALID] = 1'b1;
+      payload[base+RSF_CTL_GNT_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(request_epoch[peer][c]);
+      payload[base+RSF_CTL_GNT_LIMIT_LO+:RSF_SEQ_W] = RSF_SEQ_W'(request_next[peer][c]);
+    end
+  end
+  payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES] = '1;
+  payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES] = '1;
+  payload[RSF_CTL_UPMASK_LO+:RSF_NUM_PLANES] = '1;
+  payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(payload);
+  return payload;
+endfunction
+
+// Each stand-in keeps to one plane, so its cells arrive in the order they were made
+task automatic run_basic_stand_ins(int gap_min, int gap_max);
+  for (int peer = FIRST_STAND_IN; peer < EP_COUNT; peer++) begin
+    ctl_seq[peer]  = $urandom_range(TB_SEQ_MOD - 1);
+    next_due[peer] = tb_top.h.cycle + $urandom_range(gap_max);
+  end
+  while (stand_ins_on) begin
+    tb_top.h.wait_cycles(1);
+    if (stand_ins_paused) continue;
+    for (int peer = FIRST_STAND_IN; peer < EP_COUNT; peer++)
+    if (tb_top.h.cycle >= next_due[peer]) begin
+      tb_top.h.plane[peer % TB_NUM_PLANES].inject(SOURCE, stand_in_cell(peer,
+          basic_stand_in_payload(peer)), tb_top.h.cycle);
+      stand_in_cells++;
+      next_due[peer] = tb_top.h.cycle + $urandom_range(gap_max, gap_min);
+    end
+  end
+endtask
 
 // Requests of SOURCE to a stand-in, and grants and resync demands for the stand-in's own flows
 function automatic void follow_lanes(int peer, bit [RSF_CELL_BITS-1:0] payload);

@@ -138,7 +138,7 @@ module tb_top_ctl_flood;
         int p = peer % TB_NUM_PLANES;
         if (tb_top.h.cycle < next_due[peer] || guarded(peer) || link_backlog(p) >= LINK_QUEUE)
           continue;
-        tb_top.h.plane[p].inject(SOURCE, stand_in_cell(peer), tb_top.h.cycle);
+        tb_top.h.plane[p].inject(SOURCE, stand_in_cell(peer, stand_in_payload(peer)), tb_top.h.cycle);
         stand_in_cells++;
         if (last_sent[peer] >= 0 && (closest_gap < 0 || tb_top.h.cycle - last_sent[peer] < closest_gap))
           closest_gap = tb_top.h.cycle - last_sent[peer];

@@ -19,7 +19,6 @@ module tb_top_flush_ctl_burst;
 
   localparam int STAND_IN_GAP_MIN = 100;
   localparam int STAND_IN_GAP_MAX = 180;
-  localparam int UP_MASK_LO = 306;
 
   // The lost peer grants slowly between rounds, so the flush has hundreds of cells to walk
   localparam int FILL_DRAIN_RATE = 32;
@@ -64,44 +63,6 @@ module tb_top_flush_ctl_burst;
           end
         end
       end
-
-  function automatic bit [RSF_CELL_BITS-1:0] stand_in_payload(int peer);
-    bit [RSF_CELL_BITS-1:0] payload = '0;
-    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
-      int base = RSF_CTL_LANE_W * c;
-      payload[base+RSF_CTL_REQ_VALID] = 1'b1;
-      payload[base+RSF_CTL_REQ_SYNC] = !own_synced[peer][c];
-      payload[base+RSF_CTL_REQ_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(own_epoch[peer][c]);
-      if (request_seen[peer][c]) begin
-        payload[base+RSF_CTL_GNT_VALID] = 1'b1;
-        payload[base+RSF_CTL_GNT_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(request_epoch[peer][c]);
-        payload[base+RSF_CTL_GNT_LIMIT_LO+:RSF_SEQ_W] = RSF_SEQ_W'(request_next[peer][c]);
-      end
-    end
-    payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES] = '1;
-    payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES] = '1;
-    payload[UP_MASK_LO+:RSF_NUM_PLANES] = '1;
-    payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(payload);
-    return payload;
-  endfunction
-
-  // Each stand-in keeps to one plane, so its cells arrive in the order they were made
-  task automatic run_stand_ins();
-    for (int peer = FIRST_STAND_IN; peer < EP_COUNT; peer++) begin
-      ctl_seq[peer]  = $urandom_range(TB_SEQ_MOD - 1);
-      next_due[peer] = tb_top.h.cycle + $urandom_range(gap_max);
-    end
-    while (stand_ins_on) begin
-      tb_top.h.wait_cycles(1);
-      if (stand_ins_paused) continue;
-      for (int peer = FIRST_STAND_IN; peer < EP_COUNT; peer++)
-      if (tb_top.h.cycle >= next_due[peer]) begin
-        tb_top.h.plane[peer % TB_NUM_PLANES].inject(SOURCE, stand_in_cell(peer), tb_top.h.cycle);
-        stand_in_cells++;
-        next_due[peer] = tb_top.h.cycle + $urandom_range(gap_max, gap_min);
-      end
-    end
-  endtask
 
   // Cells this endpoint sends: requests and grants for the stand-ins, and the packets for the
   // lost peer that have started
@@ -350,7 +311,7 @@ module tb_top_flush_ctl_burst;
     feed_lost = 1;
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_in[SOURCE] = 1;
     fork
-      run_stand_ins();
+      run_basic_stand_ins(gap_min, gap_max);
       watch_sent();
       feed();
     join_none

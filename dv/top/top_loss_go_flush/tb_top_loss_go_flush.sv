@@ -25,7 +25,6 @@ module tb_top_loss_go_flush;
 
   localparam int STAND_IN_GAP_MIN = 100;
   localparam int STAND_IN_GAP_MAX = 300;
-  localparam int UP_MASK_LO = 306;
 
   localparam int SPEAK_MIN = 200;
   localparam int SPEAK_MAX = 800;
@@ -60,42 +59,6 @@ module tb_top_loss_go_flush;
   function automatic longint packet_key(int flow, int pkt_no);
     return (longint'(flow) << 32) | longint'(unsigned'(pkt_no));
   endfunction
-
-  function automatic bit [RSF_CELL_BITS-1:0] stand_in_payload(int peer);
-    bit [RSF_CELL_BITS-1:0] payload = '0;
-    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
-      int base = RSF_CTL_LANE_W * c;
-      payload[base+RSF_CTL_REQ_VALID] = 1'b1;
-      payload[base+RSF_CTL_REQ_SYNC] = !own_synced[peer][c];
-      payload[base+RSF_CTL_REQ_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(own_epoch[peer][c]);
-      if (request_seen[peer][c]) begin
-        payload[base+RSF_CTL_GNT_VALID] = 1'b1;
-        payload[base+RSF_CTL_GNT_EPOCH_LO+:RSF_EPOCH_W] = RSF_EPOCH_W'(request_epoch[peer][c]);
-        payload[base+RSF_CTL_GNT_LIMIT_LO+:RSF_SEQ_W] = RSF_SEQ_W'(request_next[peer][c]);
-      end
-    end
-    payload[RSF_CTL_RXMASK_LO+:RSF_NUM_PLANES] = '1;
-    payload[RSF_CTL_TXMASK_LO+:RSF_NUM_PLANES] = '1;
-    payload[UP_MASK_LO+:RSF_NUM_PLANES] = '1;
-    payload[RSF_CTL_CRC_HI:RSF_CTL_CRC_LO] = rsf_crc16(payload);
-    return payload;
-  endfunction
-
-  task automatic run_stand_ins();
-    for (int peer = FIRST_STAND_IN; peer < EP_COUNT; peer++) begin
-      ctl_seq[peer]  = $urandom_range(TB_SEQ_MOD - 1);
-      next_due[peer] = tb_top.h.cycle + $urandom_range(STAND_IN_GAP_MAX);
-    end
-    while (stand_ins_on) begin
-      tb_top.h.wait_cycles(1);
-      for (int peer = FIRST_STAND_IN; peer < EP_COUNT; peer++)
-      if (tb_top.h.cycle >= next_due[peer]) begin
-        tb_top.h.plane[peer % TB_NUM_PLANES].inject(SOURCE, stand_in_cell(peer), tb_top.h.cycle);
-        stand_in_cells++;
-        next_due[peer] = tb_top.h.cycle + $urandom_range(STAND_IN_GAP_MAX, STAND_IN_GAP_MIN);
-      end
-    end
-  endtask
 
   // One to three cells, each count equally likely
   function automatic int packet_bytes();
@@ -274,7 +237,7 @@ module tb_top_loss_go_flush;
     stand_ins_on = 1;
     watching = 1;
     fork
-      run_stand_ins();
+      run_basic_stand_ins(STAND_IN_GAP_MIN, STAND_IN_GAP_MAX);
       watch_sent();
     join_none
     tb_top.h.wait_cycles(4 * SOURCE_REFRESH);
