@@ -103,22 +103,22 @@ part of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.82 to 4.89 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 3.68 Gb/s and is below 4 Gb/s in 23 of 360 windows | `make test` |
-| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.67 Gb/s into the sink | `make test` |
-| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.2% | `make test` |
-| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,611 cells checked, worst deviation 0 cycles | `make test` |
-| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,377 cells checked, worst deviation 0 cycles, 2 of them released across the 24-bit stamp wrap | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 4,479 cycles (missed). Over 2,048-cycle windows, printed for comparison, 2,623 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 4,224 cycles (missed) | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 4,607 cycles (missed) | `make test` |
-| Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of the previous release. Not run on this RTL | `make campaign` |
-| The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle) | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.59 to 4.77 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.80 Gb/s and is below 4 Gb/s in 112 of 360 windows | `make test` |
+| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.86 Gb/s into the sink | `make test` |
+| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.1% | `make test` |
+| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,532 cells checked, worst deviation 0 cycles | `make test` |
+| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,373 cells checked, worst deviation 0 cycles | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 2,623 cycles. Over 2,048-cycle windows, printed for comparison, 3,199 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 5,504 cycles (missed) | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 2,239 cycles | `make test` |
+| Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of an earlier release. Not run on this RTL | `make campaign` |
+| The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle), and 100 of 100 FSM state bits | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.3% of lines (2,150 of 2,165), 85.9% of branches (61,223 of 71,267, missed), 20 of 23 cover points hit (missed). Measured before the refresh check was told of the safety monitor, so `top_ram_fault` left no data | `make coverage` |
-| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,744 bits protected. Unprotected with a reason: 12,986 data-path, 5,762 RAM-output, 1,472 counter, 32 bus read and 4 synchronizer bits, listed in `doc/register_audit.rst` | `make audit` |
+| Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,830 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 279,996 cells and 58,040 flip-flops on this release's RTL. rsf_crd 111,576, rsf_spr 43,833, rsf_rob 41,993, rsf_ing 38,225, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on this release's RTL (367,219 cells after repair, total negative slack -38,817 ns), worst in rsf_crd. Per unit: rsf_crd -14.3, rsf_rob -13.3, rsf_ing -11.8, rsf_rsm -9.7, rsf_csr -9.6, rsf_spr -5.8, rsf_sm -5.1, rsf_cal -0.8 ns | `make synth` |
