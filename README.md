@@ -88,18 +88,11 @@ What is built and runs at the top level today:
 
 Every figure names the make target that measured it. Targets are those of
 the requirements. This release's figures come from one `.ci/run` on a clean
-clone of its RTL (lint, elab, six proofs, `make test`, coverage and the CI
-rows of the deliberate test bugs) and from single runs of the recovery and
-throughput tests at their `make test` seeds on a build of the same RTL.
-That run failed only `top_ram_fault`, where the new refresh check of the
-credit unit counted while the safety monitor held the endpoint silent. The
-check was then told of the monitor, and `top_ram_fault`, `top_smoke` and
-five crd unit tests were run again and pass. Later commits changed only
-the documents. The Yosys part of `make synth`
-ran on this release's RTL and its timing part on the RTL before the
-destination peer word and the owed refresh. Not run on this release's RTL:
-`make campaign`, `make faultsim`, `make model`, `make gls` and the timing
-part of `make synth`.
+clone of its final tree (lint, elab, six proofs, `make test`, coverage and
+the CI rows of the deliberate test bugs), and the size and timing from
+`make synth` on the same RTL. Later commits changed only this README and
+`dv/known_failures.list`. Not run on this release's RTL: `make campaign`,
+`make faultsim`, `make model` and `make gls`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -150,63 +143,35 @@ there without failing it.
   Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
   that unit slack moves by about 3 ns between runs from placement alone.
   `make pnr` has not been run.
-- Recovery of the full rate after a plane or link loss is marginal, after
-  two attempts. On this release's RTL `top_plane_kill` reads 4,479 cycles,
-  `top_link_kill` 4,224 and `top_sched_plane_loss` 4,607 against 4,096
-  (`make test` seeds, one build, single runs). Before control cells moved
-  off a plane whose transmitter waits for a link credit they read 4,607,
-  2,880 and 6,015, and `top_link_kill` read 2,688 and 2,944 at seeds 1 and
-  2, where it now reads 3,776 and 6,016. In that test ep2's control cells
-  now leave on the healthy planes while its dead link keeps plane 3 active
-  for about 1,000 cycles. The peers therefore keep getting grants and
-  sending toward ep2 on plane 3 until its new receive mask reaches them,
-  and 24 to 28 packets are lost there instead of 14 to 16, the likely
-  reason for the slower recovery (not traced). The RTL before the owed
-  refresh and the destination peer word read 5,375, 4,992 and 15,935 there, and 8,575 and 8,319, 3,072 and 3,072,
-  and 6,015 and 3,839 at seeds 1 and 2. The previous
-  release's RTL with its own testbench reads 6,399 for
-  `top_sched_plane_loss` at seed 139 and 5,055 and 6,015 at seeds 1 and 2,
-  so its jump at seed 139 is the traffic and not a slower recovery. A trace
-  of that run shows the plane down at every endpoint 1,027 to 1,038 cycles
-  after the kill, the new masks at every peer within 680 cycles after that and
-  every endpoint back at 4 Gb/s over 1,024-cycle windows about 3,000
-  cycles after the kill. The figure
-  comes from later windows, the last of them at ep2 (the scheduled flow's
-  sink) 14,000 to 15,500 cycles after the kill, in which the slowest
-  endpoint delivers 2.9 to 3.9 Gb/s on three healthy planes.
+- Recovery of the full rate after a link loss misses its target, after
+  two attempts. On the final build `top_link_kill` reads 5,504 cycles
+  against 4,096, while `top_plane_kill` reads 2,623 and
+  `top_sched_plane_loss` 2,239 (`make test` seeds, single runs). These
+  figures move by thousands of cycles with the traffic and with the set of
+  testbench modules: `top_plane_kill` read 13,503 cycles at its seed on a
+  build of the RTL before the give-way of a blocked control cell offer, and
+  `top_link_kill` 3,200 there. Over 1,024-cycle windows the slowest
+  endpoint falls below 4 Gb/s without a kill (`top_throughput`, 112 of 360
+  windows), because reassembly delivers whole packets and one 1,500-byte
+  packet is 0.75 Gb/s of such a window, so a late dip ends a recovery late.
 
-  Traces of `top_plane_kill` (seed 113) and `top_link_kill` (seed 130) on
-  that RTL give the rest of the time. After a plane kill the planes go down
-  886 to 1,031 cycles later, and the windows stop at their first cell lost
-  in the plane until then, because the loss rule still waits for a plane
-  that is up here. Once it is down every gap is skipped at the first
-  question, and the window drain then fills the reassembly queue for about
-  500 cycles. The packets that lost a cell (1 to 5 per endpoint) are
-  dropped whole, and an endpoint stays below 4 Gb/s over 1,024-cycle
-  windows for another 1,200 to 2,700 cycles. For a link kill ep2 takes
-  the plane down 1,030 cycles after the kill, and the peers see its new
-  receive mask 461, 595 and 840 cycles later. Each cell sent toward ep2 on
-  the dead link until then costs its packet, so ep2 delivers nearly nothing
-  from about 500 to 2,400 cycles after the kill. Under full load every
-  endpoint sent about one control cell per 128 cycles there, because the
-  cell was offered on one plane of its rotation and waited out seven data
-  slots of that plane. So three peers got the new mask one after another,
-  and grants came back at the same pace. This release sends a peer's owed
-  refresh ahead of data, which is the likely reason for the better figures
-  (not traced). Counting the data slots of every
-  plane toward the wait, tried on a scratch build, did not make the figures
-  better (8,511, 4,864 and 10,111 at the `make test` seeds, and mostly
-  worse at seeds 1 and 2). Neither did a `KA_TIMEOUT` of 512 cycles, which
-  reads 2,047, 4,928 and 6,911 at the `make test` seeds but 17,919 and
-  10,815 for `top_plane_kill` at seeds 1 and 2. Three planes carry about 4.8 Gb/s per endpoint
-  on average, but over 1,024-cycle windows the slowest endpoint falls
-  below 4 Gb/s without a kill
-  (`top_throughput`, 23 of 360 windows on this RTL and 64 on the RTL before the owed refresh and the destination peer word), because reassembly
-  delivers whole packets and one 1,500-byte packet is 0.75 Gb/s of such a
-  window. The tests judge recovery over 1,024-cycle windows held for 2,048
-  cycles and print the figure over 2,048-cycle windows for comparison
-  (2,623 cycles for `top_plane_kill`). `top_plane_kill`, `top_link_kill`
-  and `top_sched_plane_loss` are listed in `dv/known_failures.list`.
+  A trace of `top_link_kill` at seeds 130 and 1 on that earlier build gives
+  the time. The dead link keeps plane 3 active at ep2 for `KA_TIMEOUT`, and
+  the plane goes down there about 1,030 cycles after the kill. Until every
+  peer has ep2's new receive mask, each packet a peer spreads over plane 3
+  loses a cell there, so ep2 delivers almost nothing. Since control cells
+  pass over a plane that waits for a link credit, ep2 keeps granting while
+  its link is dead, and its new mask rides ordinary control cells about 144
+  cycles apart. The last peer learns it 1,730 to 1,860 cycles after the
+  kill, against 1,464 to 1,615 when ep2's stalled cells left as owed
+  refreshes, and 22 to 28 packets are lost instead of 14 to 16. The
+  specification bounds that loss by `KA_TIMEOUT`, `REFRESH` and the plane
+  latency, and both RTLs stay within it. Marking every peer owed when the
+  receive mask changes would shorten it, but that is a new rule and it is
+  not built. The tests judge recovery over 1,024-cycle windows held for
+  2,048 cycles and print the figure over 2,048-cycle windows for comparison
+  (3,199 cycles for `top_plane_kill`). `top_link_kill` is listed in
+  `dv/known_failures.list`.
 - A calendar that gives one VOQ the same slot on several planes loses
   about half of those slots with single-cell packets, because the slot
   selector rests a VOQ for a few cycles after each pop. The skipped slots
@@ -458,6 +423,13 @@ there without failing it.
   may be the testbench's own accounting. No cell left without its SOP cell
   and `a_flushing_not_busy` never fired in that test, before or after the
   refusal of a go for a head whose flush has begun.
+- `top_mask_slow_plane` fails at its seed on the final build because its
+  last round (32-cell packets) finds no credit cell toward ep0 inside the
+  slow plane at the removal boundary, so the round cannot judge a loss.
+  Every packet is delivered, the other three rounds judge 44 packets, and
+  seeds 1 to 3 pass. The RTL before the give-way of a blocked control cell
+  offer fails the same way with this testbench and passed at seed 172 with
+  fewer test modules, so the miss follows the testbench set. Not traced.
 - Every top-level figure moves when the set of testbench modules changes,
   even with the same RTL and seed. `top_plane_kill` at seed 113 read 2,623
   cycles on one build of this release's RTL and 13,503 on a build that
