@@ -90,7 +90,8 @@ Every figure names the make target that measured it. Targets are those of
 the requirements. This release's figures come from one `.ci/run` on a clean
 clone of its final tree (lint, elab, six proofs, `make test`, coverage and
 the CI rows of the deliberate test bugs), and the size and timing from
-`make synth` on the same RTL. Later commits changed only this README and
+`make synth` on the same RTL before its last change, the give-way of a
+blocked control cell offer in `rsf_crd_msg`, which adds no register. Later commits changed only this README and
 `dv/known_failures.list`. Not run on this release's RTL: `make campaign`,
 `make faultsim`, `make model` and `make gls`.
 
@@ -113,8 +114,8 @@ the CI rows of the deliberate test bugs), and the size and timing from
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,162 of 2,187), 85.4% of branches (65,029 of 76,182, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,830 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 279,996 cells and 58,040 flip-flops on this release's RTL. rsf_crd 111,576, rsf_spr 43,833, rsf_rob 41,993, rsf_ing 38,225, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on this release's RTL (367,219 cells after repair, total negative slack -38,817 ns), worst in rsf_crd. Per unit: rsf_crd -14.3, rsf_rob -13.3, rsf_ing -11.8, rsf_rsm -9.7, rsf_csr -9.6, rsf_spr -5.8, rsf_sm -5.1, rsf_cal -0.8 ns | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 279,996 cells and 58,040 flip-flops, on this release's RTL before its last change. rsf_crd 111,576, rsf_spr 43,833, rsf_rob 41,993, rsf_ing 38,225, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on this release's RTL before its last change (367,219 cells after repair, total negative slack -38,817 ns), worst in rsf_crd. Per unit: rsf_crd -14.3, rsf_rob -13.3, rsf_ing -11.8, rsf_rsm -9.7, rsf_csr -9.6, rsf_spr -5.8, rsf_sm -5.1, rsf_cal -0.8 ns | `make synth` |
 
 ## Known issues
 
@@ -124,7 +125,7 @@ there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
   described in the history of this list. `make synth` on this release's
-  RTL gives 279,996 cells and 58,040 flip-flops before repair, against
+  RTL before its last change gives 279,996 cells and 58,040 flip-flops before repair, against
   150,000 and 20,000. rsf_crd has 111,576 cells (25,578 flip-flops),
   because the source and destination tables hold one word of four flows
   per peer. Their 16-word tables fall below the RAM wrapper's size for a
@@ -466,28 +467,17 @@ there without failing it.
   RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
   in `make test-pdk`, outside CI.
 
-`make test` ran in full on the final RTL before the last testbench changes.
-133 of 139 tests passed there, and the failures were
-`top_throughput`, `top_link_kill` and `top_disable_mid_packet` besides the
-listed ones (`top_fault_campaign` 2,000 of 2,000 flips within 1 cycle). The
-testbench then gained the restart phase checks, the shared unit test code
-and a corrected `a_head_new_after_eop`, whose old form flagged the flush of
-a charged packet that the design is meant to do. After that every top-level
-test ran again from a new build of the final tree, and 54 of 59 passed. The
-five that failed are listed in `dv/known_failures.list` with the
-throughput test's stale control count and the recovery figures of the
-table. The 24 unit tests whose files changed after the full run were run
-again and passed. `make lint`, `make elab`, `make audit` (0 unexplained)
-and `make inject-sites` ran on the final RTL. `make synth` ran twice, on
-the previous release's RTL and on this release's RTL before the last
-one-line change to rsf_ing_rx, and `make gls` passed on that netlist.
-`.ci/run` on a clean clone of the landed RTL passed in 56 minutes: clean
-lint and elab, 6 of 6 proofs, `make test` with 134 passed and every failure
-listed, the coverage figures of the table, and the CI rows of the
-deliberate test bugs (27 killed, M030 waived). `make campaign`,
-`make faultsim` and `make model` did not run on this RTL. A later commit
-changed only this README and the coverage reason in
-`dv/known_failures.list` to give these figures.
+`.ci/run` ran once on a clean clone of this release's final RTL and
+testbench, in 45 minutes. Lint and elab were clean, 6 of 6 proofs passed,
+and `make test` passed 156 of 162 tests. Of the six that failed, five were
+listed in `dv/known_failures.list` and the sixth, `top_mask_slow_plane`,
+was listed after that run with its reason. The coverage figures are those
+of the table, and the CI rows of the deliberate test bugs gave 32 killed
+and M030 waived. `make lint`, `make audit` (0 unexplained) and
+`make inject-sites` ran on the final RTL, and `make synth` ran on the same
+RTL before the give-way of a blocked control cell offer, a change of
+`rsf_crd_msg` that adds no register. `make campaign`, `make faultsim`,
+`make model` and `make gls` did not run on this RTL.
 
 ## Running
 
