@@ -311,15 +311,13 @@ there without failing it.
   table word, so a control cell costs it one slot and the worst case is
   about 0.89 requests per cycle (`crd_ctl_burst`, which fails on the
   previous release's RTL). The control receive queue no longer overflows in
-  `top_flush_ctl_burst` or `top_ctl_flood`, but both still fail.
-  `top_flush_ctl_burst` no longer loses packets toward ep1 to ep3 and
-  passes at seeds 1 and 2. At seed 180 no cell from ep0 reaches ep3 for
-  2,052 cycles while packets wait for it, just over the test's limit of
-  2,048, during the flush walk of the lost peer, so the walk's hold on
-  `crd_upd_ready` is the likely reason. That was not checked.
-  `top_ctl_flood` stops on the watchdog at cycle 300,000 with 225 packets
-  outstanding at seed 181, after the peer loss phase, and the RTL before the owed refresh and the destination peer word
-  stops at the same point. Its cause is not traced.
+  `top_flush_ctl_burst` or `top_ctl_flood`. `top_flush_ctl_burst` passes at
+  its seed on the final build, where an earlier build saw no cell from ep0
+  reach ep3 for 2,052 cycles (limit 2,048) during the flush walk of the lost
+  peer. `top_ctl_flood` still stops on the watchdog at cycle 300,000 with 244
+  packets outstanding at seed 181, after the peer loss phase, and the RTL
+  before the owed refresh and the destination peer word stops at the same
+  point. Its cause is not traced.
 - The destination pipeline of rsf_crd now keeps the four windows of a peer
   in one table word as well, so a control cell costs it one slot whatever
   the number of its request lanes (`crd_dst_burst`, which fails on the
@@ -456,7 +454,10 @@ there without failing it.
   without the fault.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
-  `top_ctl_flood` and `top_flush_ctl_burst` both declare. The other runs
+  `top_ctl_flood` and `top_flush_ctl_burst` both declare. The stand-in
+  peers of `top_loss_go_flush` and `top_flush_ctl_burst` share their code in
+  `dv/top/top_stand_ins.svh`, while `crd_dead_link` and
+  `crd_dead_link_lone_plane` still repeat a short host block. The other runs
   that the duplicates report lists are port lists, instance connections
   and test preambles of the same shape.
 - RTL files still above the 600 lines after which the style splits them:
