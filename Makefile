@@ -8,7 +8,7 @@ PRIMITIVES := $(basename $(notdir $(wildcard rtl/lib/rsf_*.v)))
 MODELS := $(wildcard dv/model/*.m)
 BUILD := build
 
-.PHONY: all ci lint lint-top lint-lib test test-pdk coverage elab formal audit model mutants mutants-ci synth gls pnr clean
+.PHONY: all ci lint lint-top lint-lib test test-pdk coverage elab formal audit model mutants synth gls pnr clean
 
 all: ci
 
@@ -19,7 +19,7 @@ ci:
 	status=0; \
 	$(MAKE) -j4 --output-sync=target lint test elab formal || status=1; \
 	$(MAKE) coverage || status=1; \
-	$(MAKE) mutants-ci || status=1; \
+	$(MAKE) mutants || status=1; \
 	exit $$status
 
 # lint
@@ -111,9 +111,6 @@ model:
 
 mutants:
 	scripts/mutants.sh
-
-mutants-ci:
-	scripts/mutants.sh --ci
 
 # synthesis, fanout repair and timing at the slow corner, outside CI
 

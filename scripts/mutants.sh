@@ -1,25 +1,14 @@
 #!/usr/bin/env bash
 # Apply each row of dv/mutants/mutants.tsv to a copy of the tree and run its test
-# usage: scripts/mutants.sh [--ci]   (--ci keeps the units of dv/mutants/ci_units.list)
+# usage: scripts/mutants.sh   (MUTANT_TABLE=<file> runs the rows of another table)
 set -uo pipefail
 
 table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
-units_list=dv/mutants/ci_units.list
 out=build/mutants
 
 if [ ! -f "$table" ]; then
   echo "no mutant table"
   exit 1
-fi
-
-units=""
-if [ "${1:-}" = "--ci" ]; then
-  units=$(sed -e 's/#.*//' "$units_list" 2> /dev/null | awk 'NF {print $1}')
-  if [ -z "$units" ]; then
-    echo "no units listed in $units_list"
-    echo "0 killed, 0 survived"
-    exit 0
-  fi
 fi
 
 # One row in its own copy of the tree. The test builds with two jobs
@@ -66,9 +55,7 @@ export -f run_row
 export table out
 
 mkdir -p "$out"
-ids=$(UNITS="$units" awk -F'\t' '
-  BEGIN { n = split(ENVIRON["UNITS"], list, "\n"); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
-  $1 ~ /^M[0-9]+$/ && (n == 0 || ($2 in keep)) { print $1 }' "$table")
+ids=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' "$table")
 # Four rows at once, each building with two jobs, keep the compilers of the
 # larger units within the memory of an eight-core machine.
 echo -n "$ids" | xargs -r -P "${JOBS:-4}" -n 1 bash -c 'run_row "$1"' _
