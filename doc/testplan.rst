@@ -1425,6 +1425,68 @@ the four endpoints and the plane model in every top-level test. Each is a
    * - ``cp_fault``, ``cp_irq``
      - ``fault`` and ``irq`` are raised.
 
+Deliberate test bugs
+====================
+
+``dv/mutants/mutants.tsv`` holds one-line RTL faults, each with the line's
+old text, its new text and the test that must fail with it. These are
+deliberate test bugs and are never applied to the product. ``make mutants``
+copies the tree once per row, puts the new text on the row's line in the
+copy, builds the named test there and runs it. A row is killed when its test
+fails, including by the testbench's cycle watchdog. A row whose line no
+longer holds the old text, whose copy does not build, whose test times out
+or whose test is a known failure counts as not run, and that fails the
+target like a survivor. At most two survivors can be waived, each with its
+reason in ``dv/mutants/waivers.tsv``. CI runs the whole table and prints the
+counts of killed, surviving, waived and not-run rows.
+
+The first 30 lines were drawn with ``scripts/mutants_draw.sh``, which
+shuffles the candidate lines of a unit with ``shuf``, takes half of them from
+control logic and picks each fault from a fixed list of operators. Later
+draws only added rows. When the RTL under a row was rewritten, the row moved
+to the line that now holds its text. The rows below changed more than their
+line number, or left the table and came back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - Row
+     - What happened
+     - Now
+   * - M001
+     - Dropped when the spacing of the adder's operand line changed.
+     - Back with its fault on the same line.
+   * - M007
+     - Drawn on the per-window freed bus to rsf_crd, dropped when that bus
+       became the free port.
+     - Back on the free port, whose freed sequence is tied to all ones.
+   * - M008
+     - Drawn on the index of the flush walk, which fed both the read
+       address and the bit the walk clears. Dropped when the walk moved to
+       ``rsf_rob_flush``.
+     - Back on the read address of the walk.
+   * - M011, M013
+     - Moved with the same fault to the rebuilt credit unit, then dropped
+       when their lines moved again.
+     - Back on their present lines.
+   * - M012
+     - Drawn on the freed sequence that the deferred-sync compare reads.
+       Rewritten to tie the defer flag low when the credit unit was rebuilt,
+       then dropped.
+     - Back with its first fault on the compare's freed operand, which is a
+       port connection. The rewritten fault is row M044.
+   * - M014
+     - Drawn as a window update on every written word instead of on its
+       report flag. Rewritten with the destination pipeline to drop only the
+       report condition, then redrawn so that ``crd_win_update`` kills it.
+     - Kept as last drawn, which again sends an update on every written
+       word. The fault in between is row M043.
+   * - M016, M023
+     - Their lines were rewritten by RTL changes, and the rows took the new
+       text with the same operator change.
+     - Unchanged since.
+
 Runs outside the test list
 ==========================
 
@@ -1443,9 +1505,10 @@ Runs outside the test list
    * - ``make faultsim``
      - Stuck-at simulation of the checked comparators and adders under their
        test vectors reaches 90% coverage.
-   * - ``make mutants-ci``
-     - Every mutant drawn for a unit whose tests pass is caught by the test
-       named in ``dv/mutants/mutants.tsv``.
+   * - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` is killed by its test, apart
+       from at most two rows waived with their reasons (see `Deliberate test
+       bugs`_).
    * - Gate-level reset
      - planned: the synthesized netlist, started from X in Icarus, leaves
        reset with every control output known.
