@@ -606,6 +606,15 @@ expected values computed in the testbench.
        empty between GC packets, and every GC packet leaves before the first
        BE packet.
      - ``spr_gc_next``
+   * - rsf_spr alone with all four planes looped back and active, offered
+       control cells whose plane mask holds one or two planes, so that most
+       offers leave out planes that are free. The peer hears every plane,
+       then planes 0 and 1, planes 1 and 2, plane 3 alone and none of ours.
+       Every cell leaves on a plane of its mask that is active and that the
+       peer hears, or on any active plane of its mask when the peer hears
+       none. Every offer is taken within 300 cycles and sent once, in order
+       and with consecutive control sequence numbers.
+     - ``spr_ctl_mask``
 
 Traffic and throughput
 ======================
