@@ -111,7 +111,10 @@ units, the reserved space fits the credit space, and a best-effort grant never
 goes out while a guaranteed window waits, except after a GC visit that may
 have been blocked by its window or by credit space. The testbench sees the
 visits through a probe in the compute stage and judges the block from its own
-window model.
+window model. A window update to rsf_rob that repeats the limit, ``next_seq``
+and synced flag of the window's previous update fails as well, unless it
+goes with a sync of the window or a reset, a disable or an unsync of its peer
+came in between.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +446,10 @@ window model.
    * - A normal request that is answered with a resync leaves the window and
        rsf_rob's copy unchanged.
      - ``crd_win_update_resync``
+   * - A request that changes only the grant lane of a window (a resync of
+       another epoch on a synced or unsynced window, or a copy of an old sync
+       after a peer loss) sends no window update to rsf_rob.
+     - ``crd_win_update_lane``
    * - A go with credit of exactly the packet length is given, and one cell
        less is refused, over a full lap of the sequence space.
      - ``crd_exact_fit``

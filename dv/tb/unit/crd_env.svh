@@ -108,6 +108,9 @@ class crd_env;
   int lim_obs[RSF_NUM_WIN];
   bit syn_obs[RSF_NUM_WIN];
   int next_obs[RSF_NUM_WIN];
+  // A reset, a disable or an unsync of the peer may restart a window without
+  // an update, so its copy is only compared again after the next update.
+  bit obs_known[RSF_NUM_WIN];
 
   // resequencing memory model
   int freed[RSF_NUM_WIN];
@@ -270,6 +273,7 @@ class crd_env;
       lim_obs[w] = 0;
       syn_obs[w] = 0;
       next_obs[w] = 0;
+      obs_known[w] = 0;
       win_gen[w] = 0;
     end
     for (int p = 0; p < RSF_NUM_EP; p++) begin
@@ -494,6 +498,7 @@ class crd_env;
         win_kept[w] = loss && (win_applied[w] || win_kept[w]);
         win_applied[w] = 0;
         win_event[w] = cycle;
+        obs_known[w] = 0;
         exp_sync_seq[w].delete();
         exp_sync_due[w].delete();
         exp_echo_due[w] = -1;
@@ -684,10 +689,18 @@ class crd_env;
     end
 
     // window updates, as rob keeps them
+    if (!vif.csr_enable) foreach (obs_known[w]) obs_known[w] = 0;
     if (vif.crd_win_upd_valid) begin
       int w = int'(vif.crd_win_upd_win);
       int lim = int'(vif.crd_win_upd_limit);
+      int nxt = int'(vif.crd_win_upd_src_next);
       bit sync_now = vif.crd_sync_valid && int'(vif.crd_sync_win) == w;
+      // Skip updates that go with a sync, because every sync to rob leaves with one, changed or not.
+      if (obs_known[w] && !sync_now && lim == lim_obs[w] && nxt == next_obs[w] &&
+          vif.crd_win_upd_synced == syn_obs[w])
+        fail($sformatf("window %0d update to rob with nothing changed, limit %0d src_next %0d synced %0d", w, lim,
+                       nxt, syn_obs[w]));
+      obs_known[w] = 1;
       if (syn_obs[w] && vif.crd_win_upd_synced && lim != lim_obs[w] && !sync_now) begin
         int span_after = seq_dist(freed[w], lim);
         if (span_after > RSF_WINDOW)
@@ -696,7 +709,7 @@ class crd_env;
       end
       lim_obs[w] = lim;
       syn_obs[w] = vif.crd_win_upd_synced;
-      next_obs[w] = int'(vif.crd_win_upd_src_next);
+      next_obs[w] = nxt;
     end
 
     // window state
@@ -1231,6 +1244,7 @@ class crd_env;
 
   task reset_and_enable(int idle);
     vif.rst_n = 0;
+    foreach (obs_known[w]) obs_known[w] = 0;
     vif.csr_enable = 0;
     if (!tracking) begin
       tracking = 1;

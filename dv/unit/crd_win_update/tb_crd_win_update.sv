@@ -27,6 +27,7 @@ module tb_crd_win_update;
     int epoch[RSF_NUM_WIN];
     bit parked[RSF_NUM_WIN];
     int parked_epoch[RSF_NUM_WIN];
+    bit kept[RSF_NUM_WIN];
     // owed updates: exact, optional (a sync parked behind another), or a run of grant units
     int exp_kind[RSF_NUM_WIN][$];
     int exp_from[RSF_NUM_WIN][$];
@@ -57,6 +58,7 @@ module tb_crd_win_update;
         epoch[w] = 0;
         parked[w] = 0;
         parked_epoch[w] = 0;
+        kept[w] = 0;
         foreach (announced[w][k]) announced[w][k] = 0;
       end
     endfunction
@@ -113,12 +115,15 @@ module tb_crd_win_update;
       pkt_end[w] = new_end;
       backlog[w] = new_backlog;
       parked[w] = 0;
+      kept[w] = 0;
       plan_grants(w);
     endfunction
 
     // One request lane, by the table of the interface specification, "Sync epochs"
     function void request(int w, bit sync, int req_epoch, int req_next, int req_end, int req_backlog);
-      if (sync && (!synced[w] || req_epoch != epoch[w])) begin
+      if (sync && !synced[w] && kept[w] && req_epoch == epoch[w]) begin
+        // a copy of the sync from before a peer loss is answered with a resync
+      end else if (sync && (!synced[w] || req_epoch != epoch[w])) begin
         if (synced[w] && seq_dist(freed[w], req_next) <= seq_dist(freed[w], limit[w])) begin
           // deferred until freed reaches the request's next_seq
           parked[w] = 1;
@@ -147,10 +152,12 @@ module tb_crd_win_update;
       else plan_grants(w);
     endfunction
 
-    // Restart or loss of a peer: its synced windows drop to unsynced and hand their reservation back
-    function void unsync_peer(int p);
+    // Restart or loss of a peer: its synced windows drop to unsynced and hand their reservation back.
+    // After a loss a window keeps its epoch, and a restart forgets it.
+    function void unsync_peer(int p, bit loss);
       for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
         int w = p * RSF_NUM_CLASSES + c;
+        kept[w] = loss && (synced[w] || kept[w]);
         if (!synced[w]) continue;
         expect_update(w, limit[w], next[w], 0, 0);
         parked[w] = 0;
@@ -242,6 +249,7 @@ module tb_crd_win_update;
   int last_beat[RSF_NUM_EP];
   string test_name;
   bit resync_cases;
+  bit lane_cases;
 
   task automatic send(int p, crd_msg m);
     env.inject(p, peer_seq[p], m.pack());
@@ -308,10 +316,12 @@ module tb_crd_win_update;
     $display("[%0d] %s: %0d updates so far", env.cycle, what, model.updates);
   endtask
 
-  // A second test name adds the requests that are answered with a resync.
+  // A second test name adds the requests that are answered with a resync, and a
+  // third adds those that change only the grant lane of a window on top.
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "crd_win_update";
-    resync_cases = test_name == "crd_win_update_resync";
+    lane_cases = test_name == "crd_win_update_lane";
+    resync_cases = lane_cases || test_name == "crd_win_update_resync";
     env = new(bus, test_name);
     model = new(env);
     env.ep_id = 1;
@@ -381,6 +391,17 @@ module tb_crd_win_update;
       step_done("next_seq beyond the limit");
     end
 
+    // The resync answer takes another epoch and then the old one again. Only
+    // the lane changes, so rob hears nothing.
+    if (lane_cases) begin
+      request(1, 0, 3, 145, 150, 5);
+      settle(STEP_CYCLES / 2);
+      step_done("resync of another epoch");
+      request(1, 0, 2, 140, 150, 10);
+      settle(STEP_CYCLES / 2);
+      step_done("resync of the old epoch");
+    end
+
     // Window 0 gives its demand up, and a sync with a new epoch inside
     // [freed, limit] waits until freed reaches its next_seq.
     request(0, 0, 5, 4080, 4080, 0);
@@ -408,7 +429,7 @@ module tb_crd_win_update;
       live[0] = 0;
       env.inject(0, peer_seq[0], m.pack());
       peer_seq[0] = seq_add(peer_seq[0], 1);
-      model.unsync_peer(0);
+      model.unsync_peer(0, 0);
     end
     settle(HOLD_OFF);
     step_done("restart");
@@ -423,6 +444,17 @@ module tb_crd_win_update;
     end
     step_done("sync after the restart");
 
+    // unsynced window 1 answered with resyncs of two more epochs, the last one twice
+    if (lane_cases) begin
+      request(1, 0, 5, 600, 610, 10);
+      settle(STEP_CYCLES / 2);
+      request(1, 0, 6, 0, 0, 0);
+      settle(STEP_CYCLES / 2);
+      request(1, 0, 6, 0, 0, 0);
+      settle(STEP_CYCLES / 2);
+      step_done("resyncs of the unsynced window");
+    end
+
     // two windows of peer 2 in one cell, then its silence until it is lost
     begin
       automatic crd_msg m = new();
@@ -433,11 +465,30 @@ module tb_crd_win_update;
     settle(STEP_CYCLES);
     step_done("syncs of peer 2");
     live[2] = 0;
-    model.unsync_peer(2);
+    model.unsync_peer(2, 1);
     for (int k = 0; k < 8 * env.refresh && !bus.crd_peer_lost[2]; k++) settle(1);
     if (!bus.crd_peer_lost[2]) env.fail("peer 2 never lost");
     settle(STEP_CYCLES);
     step_done("loss of peer 2");
+
+    // Peer 2 comes back without a restart and repeats its old syncs, which the
+    // kept epochs refuse. A sync of a new epoch then applies.
+    if (lane_cases) begin
+      live[2] = 1;
+      begin
+        automatic crd_msg m = new();
+        lane(m, 0, 1, 0, 2000, 2005, 5);
+        lane(m, 1, 1, 7, 3000, 3000, 0);
+        send(2, m);
+      end
+      settle(STEP_CYCLES / 2);
+      request(9, 1, 7, 3000, 3000, 0);
+      settle(STEP_CYCLES / 2);
+      step_done("old syncs after the loss");
+      request(8, 1, 1, 2005, 2010, 5);
+      settle(STEP_CYCLES);
+      step_done("new sync after the loss");
+    end
 
     $display("%s: %0d window updates matched, %0d with their sync, %0d hand-backs, %0d grant lanes checked",
              test_name, model.updates, model.syncs, model.drops, model.grant_lanes);
