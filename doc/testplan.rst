@@ -1211,6 +1211,13 @@ Safety
        and CRC checkers all fire and ``fault`` rises. After a reset with the
        input low, the endpoint carries clean traffic with ``fault`` low.
      - ``top_latent``
+   * - One sequence comparator in each of rsf_crd, rsf_rob and rsf_rsm has
+       its outputs stuck at a value that no test vector expects. With
+       ``TV_PERIOD`` at 0, no unit shows ``TVEC`` for two default periods
+       and ``fault`` stays low. After ``TV_PERIOD`` is set to 64, all three
+       units show ``TVEC`` within one pass of the 16 vectors plus 64 cycles,
+       ``fault`` is high, and no other unit shows ``TVEC``.
+     - ``top_tv_period``
 
 Bound checkers
 ==============

@@ -77,6 +77,7 @@ module tb_top;
   tb_top_announce_blocked_plane u_top_announce_blocked_plane ();
   tb_top_loss_go_flush u_top_loss_go_flush ();
   tb_top_flush_go_race u_top_flush_go_race ();
+  tb_top_tv_period u_top_tv_period ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -153,6 +154,7 @@ module tb_top;
     known |= (chosen == "top_announce_blocked_plane");
     known |= (chosen == "top_loss_go_flush");
     known |= (chosen == "top_flush_go_race");
+    known |= (chosen == "top_tv_period");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
