@@ -127,7 +127,7 @@ module tb_top_tv_period;
       fail($sformatf("stopped: TVEC set in%s with TV_PERIOD 0", unit_list(tvec_units(status))));
     if (tb_top.h.fault[VICTIM]) fail("stopped: fault output high with TV_PERIOD 0");
 
-    // Paced: the first vector already disagrees with each stuck output
+    // Paced: each stuck comparator must be found within one pass of the vectors
     tb_top.h.write_reg(VICTIM, RSF_REG_TV_PERIOD, PERIOD);
     start = tb_top.h.cycle;
     do begin
