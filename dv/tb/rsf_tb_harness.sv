@@ -258,6 +258,14 @@ module rsf_tb_harness;
     if (slverr) sb.error($sformatf("ep%0d: read of %04x got pslverr", ep, addr));
   endtask
 
+  task automatic read_fault_status(int ep, output bit [63:0] status);
+    bit [31:0] low;
+    bit [31:0] high;
+    read_reg(ep, RSF_REG_FAULT_STATUS_LO, low);
+    read_reg(ep, RSF_REG_FAULT_STATUS_HI, high);
+    status = {high, low};
+  endtask
+
   // Random packets from one source to the endpoints in dst_mask
   function automatic void queue_random(int src, int count, int min_len, int max_len,
                                        bit [15:0] dst_mask, bit [3:0] class_mask);

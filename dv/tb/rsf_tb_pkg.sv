@@ -10,6 +10,18 @@ package rsf_tb_pkg;
   localparam int TB_NUM_FLOWS = RSF_NUM_EP * RSF_NUM_EP * RSF_NUM_CLASSES;
   localparam int TB_SEQ_MOD = 1 << RSF_SEQ_W;
 
+  // units in the order of FAULT_STATUS
+  localparam string TB_UNIT_NAME[RSF_NUM_UNITS] = '{
+      "ing",
+      "spr",
+      "crd",
+      "cal",
+      "rob",
+      "rsm",
+      "sm",
+      "csr"
+  };
+
   typedef class rsf_scoreboard;
   typedef class rsf_ref_model;
 

@@ -13,7 +13,6 @@ module tb_top_latent;
   localparam bit [15:0] ALL_EP = 16'hF;
   localparam bit [3:0] ALL_CLASSES = 4'b0011;
 
-
   int errors = 0;
   bit watch_clean = 0;
   longint clean_fault_cycles = 0;
@@ -35,16 +34,6 @@ module tb_top_latent;
       "ecc2",
       "crc"
   };
-  localparam string UNIT_NAME[RSF_NUM_UNITS] = '{
-      "ing",
-      "spr",
-      "crd",
-      "cal",
-      "rob",
-      "rsm",
-      "sm",
-      "csr"
-  };
 
   always @(posedge tb_top.h.clk) if (watch_clean && tb_top.h.fault[VICTIM]) clean_fault_cycles++;
 
@@ -52,14 +41,6 @@ module tb_top_latent;
     errors++;
     $display("ERROR [%0t] %s", $time, msg);
   endfunction
-
-  task automatic read_fault_status(output bit [63:0] status);
-    bit [31:0] low;
-    bit [31:0] high;
-    tb_top.h.read_reg(VICTIM, RSF_REG_FAULT_STATUS_LO, low);
-    tb_top.h.read_reg(VICTIM, RSF_REG_FAULT_STATUS_HI, high);
-    status = {high, low};
-  endtask
 
   function automatic bit [RSF_CHK_W-1:0] unit_flags(bit [63:0] status, int unit);
     return status[unit*RSF_CHK_W+:RSF_CHK_W];
@@ -81,7 +62,7 @@ module tb_top_latent;
   task automatic check_latent();
     bit [63:0] status;
     bit [RSF_CHK_W-1:0] seen = '0;
-    read_fault_status(status);
+    tb_top.h.read_fault_status(VICTIM, status);
     $display("latent: FAULT_STATUS %014x, fault %b", status, tb_top.h.fault[VICTIM]);
     for (int unit = 0; unit < RSF_NUM_UNITS; unit++) begin
       string fired = "";
@@ -89,7 +70,7 @@ module tb_top_latent;
       seen |= flags;
       for (int chk = 0; chk < RSF_CHK_W; chk++)
       if (flags[chk]) fired = {fired, " ", CLASS_NAME[chk]};
-      $display("latent: %s fired:%s", UNIT_NAME[unit], fired == "" ? " none" : fired);
+      $display("latent: %s fired:%s", TB_UNIT_NAME[unit], fired == "" ? " none" : fired);
     end
     for (int n = 0; n < NUM_REQUIRED; n++)
       if ((seen & REQUIRED_MASK[n]) == 0)
@@ -103,7 +84,7 @@ module tb_top_latent;
 
   task automatic check_clean(string when);
     bit [63:0] status;
-    read_fault_status(status);
+    tb_top.h.read_fault_status(VICTIM, status);
     if (status != 0) fail($sformatf("%s: FAULT_STATUS %014x after reset", when, status));
     if (tb_top.h.fault[VICTIM]) fail($sformatf("%s: fault output high", when));
   endtask

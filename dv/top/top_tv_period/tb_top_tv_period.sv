@@ -36,31 +36,12 @@ module tb_top_tv_period;
   localparam int STUCK_UNIT[NUM_STUCK] = '{2, 4, 5};
   localparam bit [RSF_NUM_UNITS-1:0] STUCK_MASK = 8'b0011_0100;
 
-  localparam string UNIT_NAME[RSF_NUM_UNITS] = '{
-      "ing",
-      "spr",
-      "crd",
-      "cal",
-      "rob",
-      "rsm",
-      "sm",
-      "csr"
-  };
-
   int errors = 0;
 
   function automatic void fail(string msg);
     errors++;
     $display("ERROR [%0t] %s", $time, msg);
   endfunction
-
-  task automatic read_fault_status(output bit [63:0] status);
-    bit [31:0] low;
-    bit [31:0] high;
-    tb_top.h.read_reg(VICTIM, RSF_REG_FAULT_STATUS_LO, low);
-    tb_top.h.read_reg(VICTIM, RSF_REG_FAULT_STATUS_HI, high);
-    status = {high, low};
-  endtask
 
   function automatic bit [RSF_NUM_UNITS-1:0] tvec_units(bit [63:0] status);
     bit [RSF_NUM_UNITS-1:0] units;
@@ -72,7 +53,7 @@ module tb_top_tv_period;
   function automatic string unit_list(bit [RSF_NUM_UNITS-1:0] units);
     string text = "";
     for (int unit = 0; unit < RSF_NUM_UNITS; unit++)
-      if (units[unit]) text = {text, " ", UNIT_NAME[unit]};
+      if (units[unit]) text = {text, " ", TB_UNIT_NAME[unit]};
     return text == "" ? " none" : text;
   endfunction
 
@@ -110,7 +91,7 @@ module tb_top_tv_period;
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.enable(e);
     tb_top.h.pulse.start(tb_top.h.cycle + 20);
     tb_top.h.wait_cycles(SETTLE_CYCLES);
-    read_fault_status(status);
+    tb_top.h.read_fault_status(VICTIM, status);
     if (status != 0) fail($sformatf("FAULT_STATUS %014x before the stuck outputs", status));
 
     // Stopped: nothing tests the stuck comparators
@@ -120,7 +101,7 @@ module tb_top_tv_period;
     $assertoff;
     stick_all();
     tb_top.h.wait_cycles(STOP_CYCLES);
-    read_fault_status(status);
+    tb_top.h.read_fault_status(VICTIM, status);
     $display("stopped: FAULT_STATUS %014x at cycle %0d, TVEC in%s", status, tb_top.h.cycle,
              unit_list(tvec_units(status)));
     if (tvec_units(status) != 0)
@@ -132,7 +113,7 @@ module tb_top_tv_period;
     start = tb_top.h.cycle;
     do begin
       tb_top.h.wait_cycles(POLL);
-      read_fault_status(status);
+      tb_top.h.read_fault_status(VICTIM, status);
       now_set = tvec_units(status);
       for (int unit = 0; unit < RSF_NUM_UNITS; unit++)
         if (now_set[unit] && !seen[unit]) first_seen[unit] = tb_top.h.cycle - start;
@@ -143,9 +124,9 @@ module tb_top_tv_period;
     $display("paced: FAULT_STATUS %014x, TVEC in%s", status, unit_list(seen));
     for (int n = 0; n < NUM_STUCK; n++) begin
       automatic int unit = STUCK_UNIT[n];
-      if (seen[unit]) $display("paced: %s TVEC seen %0d cycles after the write", UNIT_NAME[unit], first_seen[unit]);
+      if (seen[unit]) $display("paced: %s TVEC seen %0d cycles after the write", TB_UNIT_NAME[unit], first_seen[unit]);
       else fail($sformatf("paced: %s TVEC still clear %0d cycles after the write, limit %0d",
-                          UNIT_NAME[unit], tb_top.h.cycle - start, FIND_LIMIT));
+                          TB_UNIT_NAME[unit], tb_top.h.cycle - start, FIND_LIMIT));
     end
     if ((seen & ~STUCK_MASK) != 0) fail($sformatf("paced: TVEC also set in%s", unit_list(seen & ~STUCK_MASK)));
     if ((seen & STUCK_MASK) != 0 && !tb_top.h.fault[VICTIM]) fail("paced: TVEC set but fault output low");

@@ -1,4 +1,5 @@
 +incdir+dv/unit/common
++incdir+dv/tb/unit
 -f rtl/lib.f
 -f dv/sva/lib_sva.f
 rtl/spr/rsf_spr_pick.v

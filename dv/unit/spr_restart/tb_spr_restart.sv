@@ -173,21 +173,7 @@ module tb_spr_restart;
   );
 
   // Timebase and slot grid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_time  <= '0;
-      cal_phase <= '0;
-      cal_slot  <= '0;
-    end else begin
-      cal_time <= cal_time + 1'b1;
-      if (cal_phase == 5'(SlotCycles - 1)) begin
-        cal_phase <= '0;
-        cal_slot  <= cal_slot + 1'b1;
-      end else begin
-        cal_phase <= cal_phase + 1'b1;
-      end
-    end
-  end
+  `include "spr_grid.svh"
 
   // Plane 0 link. A cut link swallows our cells at the far end, which still
   // returns their credits, so our receiver hears nothing while the

@@ -436,28 +436,55 @@ there without failing it.
   initial values of `+verilator+rand+reset+2` and the tests' own random
   draws are the likely reason, not checked. The figures in this README all
   come from one build of the final tree.
-- Deliberate test bugs: 36 rows are in `dv/mutants/mutants.tsv`, each a
-  one-line fault applied to a copy of the tree. Rows of the units in
-  `dv/mutants/ci_units.list` run in CI. On the previous release's RTL
-  `.ci/run` caught 27 of them and waived M030, a push of a window onto the
-  grant scheduler's active list that only saves one or two cycles, with its
-  reason in `dv/mutants/waivers.tsv`. M035 (rsf_sm, test vector request
-  tied low) survived `top_latent` on the previous release, and M036
-  (rsf_spr, the control cell's plane mask dropped from the plane choice)
-  survives `top_link_loss` on this release's RTL, so the rows of rsf_sm and
-  rsf_spr do not run in CI.
-  The new rows M037 to M042 sit on the refusal of a go for a head whose
-  flush has begun and on the link credit wait. Run alone on this release's
-  RTL, all six are caught, by `ing_go_flush_race`, `crd_dead_link` and
-  `spr_restart_ctrl`. A row whose test is listed in
-  `dv/known_failures.list` is reported as not run, because that test fails
-  without the fault.
+- Deliberate test bugs: 44 rows are in `dv/mutants/mutants.tsv`, and CI
+  runs all of them with `make mutants`. On this release `.ci/run` killed
+  @KILLED@ and waived M030, with its reason in `dv/mutants/waivers.tsv`. A
+  missing push of a window onto the grant scheduler's active list only
+  reorders the first visits of the windows of one control cell by a cycle,
+  and the grant scheduler rules of `doc/interface.rst` fix no such order.
+  The waiver's earlier reason, a visit delayed in the two cycles between a
+  window's pick and its visit, was wrong, because the scheduler already
+  drops the push of a free in those cycles. Six rows that had left the
+  table are back (M001, M007, M008, M011, M012 and M013, on the lines that
+  now do the job of their first lines), and so are two faults that had
+  been rewritten or redrawn away: M043 is the draw of M014 before M014 was
+  redrawn so that `crd_win_update` kills it, and M044 is the rewritten
+  fault of M012. The section "Deliberate test bugs" of `doc/testplan.rst`
+  lists every row that changed more than its line. M014 keeps its last
+  draw, although that redraw broke the rule that later draws only add
+  rows, because it again sends an update on every written word as its
+  first draw did. The new tests `top_tv_period`, `spr_ctl_mask` and
+  `crd_win_update_lane` kill M035, M036 and M043.
+- Under `latent_fault` the test vector bits of rsf_crd, rsf_rob and rsf_rsm
+  in `FAULT_STATUS` are set even with `TV_PERIOD` at 0, within 18 cycles of
+  the end of a reset, so they do not come from a failed test vector. The
+  specification raises that class when a checked comparator or adder fails
+  a vector and does not say in which class a checker reports its own
+  registers, which is the likely source (not traced). `top_latent` therefore
+  cannot see whether the vectors run, and M035 survived it. `top_tv_period`
+  checks the pacing with the latent input low and the outputs of one
+  comparator in each of the three units forced stuck. It turns the bound
+  checkers off once it forces them, and rsf_rob finds its stuck comparator
+  only 740 to 850 cycles after the first request, against the test's limit
+  of 1,088 (a pass of 16 vectors at a period of 64, plus a 64-cycle margin
+  that the test chose).
+- A window update that carries a sync can repeat what rob already holds
+  (`crd_random`, `crd_peer_lost` and `crd_deferred_sync`). The
+  specification sends every sync with its window's update and does not say
+  whether that update must change a field, so the crd unit environment's
+  check against updates that change nothing skips them. The specification
+  also does not say whether the resync mark of a window stays after a
+  resync for `next_seq` ahead of `limit`. A request of the same epoch
+  inside the limit that follows such a resync was answered with
+  `gnt_resync` again, while the "Sync epochs" table records such a
+  request. No correct source sends it, and no test keeps that case.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
   `top_ctl_flood` and `top_flush_ctl_burst` both declare. The stand-in
   peers of `top_loss_go_flush` and `top_flush_ctl_burst` share their code in
   `dv/top/top_stand_ins.svh`, while `crd_dead_link` and
-  `crd_dead_link_lone_plane` still repeat a short host block. The other runs
+  `crd_dead_link_lone_plane` still repeat a short host block. The rsf_spr
+  benches share their timebase in `dv/tb/unit/spr_grid.svh`. The other runs
   that the duplicates report lists are port lists, instance connections
   and test preambles of the same shape.
 - RTL files still above the 600 lines after which the style splits them:
@@ -483,7 +510,7 @@ RTL before the give-way of a blocked control cell offer, a change of
 ## Running
 
 The test command is `make ci`, which runs `lint`, `test`, `elab`,
-`formal`, `coverage` and `mutants-ci`. Lint, elab and the proofs run beside
+`formal`, `coverage` and `mutants`. Lint, elab and the proofs run beside
 the tests, and coverage and the deliberate faults follow them. `.ci/run`
 installs what it needs and calls it.
 
@@ -496,7 +523,7 @@ installs what it needs and calls it.
 | `make formal` | SymbiYosys proofs in `dv/formal`, two at a time, one line per proof with result, engine and depth. Fails on anything but a pass, including a timeout or a missing solver |
 | `make coverage` | Every test again with Verilator's line and branch counters, merged with `verilator_coverage` and summed by `lcov` over `rtl/`, and the test plan's cover points. Fails below 90% or on a missed cover point unless `coverage` is listed as a known failure |
 | `make model` | Murphi model of the credit protocol with rumur (outside CI) |
-| `make mutants` | Deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, in parallel |
+| `make mutants` | Every deliberate one-line fault of `dv/mutants/mutants.tsv` against its test, four at a time, each in its own copy of the tree; prints the counts of killed, surviving, waived and not-run rows |
 | `make faultsim` | kyupy stuck-at simulation of the checked comparator and adder under their test vectors |
 | `make campaign` | Fault-injection campaign of 10,000 single-bit flips (outside CI) |
 | `make audit` | Lists every flip-flop outside the parity registers, FSM codes and checkers with its reason from `syn/reg_audit_reasons.tsv`, writes `doc/register_audit.rst` and fails on any flop without a reason (outside CI) |
