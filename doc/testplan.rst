@@ -1466,9 +1466,11 @@ counts of killed, surviving, waived and not-run rows.
 The first 30 lines were drawn with ``scripts/mutants_draw.sh``, which
 shuffles the candidate lines of a unit with ``shuf``, takes half of them from
 control logic and picks each fault from a fixed list of operators. Later
-draws only added rows. When the RTL under a row was rewritten, the row moved
-to the line that now holds its text. The rows below changed more than their
-line number, or left the table and came back.
+draws added rows. When the RTL under a row was rewritten, the row moved to
+the line that now holds its text. The rows below changed more than their
+line number, or left the table and came back. Every row that left was
+dropped as if its line were gone, while for five of them the statement was
+still in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1478,7 +1480,8 @@ line number, or left the table and came back.
      - What happened
      - Now
    * - M001
-     - Dropped when the spacing of the adder's operand line changed.
+     - Dropped when the spacing of the adder's operand line changed,
+       although the statement stayed.
      - Back with its fault on the same line.
    * - M007
      - Drawn on the per-window freed bus to rsf_crd, dropped when that bus
@@ -1486,17 +1489,18 @@ line number, or left the table and came back.
      - Back on the free port, whose freed sequence is tied to all ones.
    * - M008
      - Drawn on the index of the flush walk, which fed both the read
-       address and the bit the walk clears. Dropped when the walk moved to
+       address and the bit the walk clears. Dropped while the statement
+       was still there with other spacing. The walk has since moved to
        ``rsf_rob_flush``.
      - Back on the read address of the walk.
    * - M011, M013
      - Moved with the same fault to the rebuilt credit unit, then dropped
-       when their lines moved again.
+       while their lines were still in place.
      - Back on their present lines.
    * - M012
      - Drawn on the freed sequence that the deferred-sync compare reads.
        Rewritten to tie the defer flag low when the credit unit was rebuilt,
-       then dropped.
+       then dropped while that line was still in place.
      - Back with its first fault on the compare's freed operand, which is a
        port connection. The rewritten fault is row M044.
    * - M014
