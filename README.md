@@ -114,8 +114,8 @@ blocked control cell offer in `rsf_crd_msg`, which adds no register. Later commi
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,162 of 2,187), 85.4% of branches (65,029 of 76,182, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,830 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 279,996 cells and 58,040 flip-flops, on this release's RTL before its last change. rsf_crd 111,576, rsf_spr 43,833, rsf_rob 41,993, rsf_ing 38,225, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.3 ns on this release's RTL before its last change (367,219 cells after repair, total negative slack -38,817 ns), worst in rsf_crd. Per unit: rsf_crd -14.3, rsf_rob -13.3, rsf_ing -11.8, rsf_rsm -9.7, rsf_csr -9.6, rsf_spr -5.8, rsf_sm -5.1, rsf_cal -0.8 ns | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,153 cells and 58,040 flip-flops. rsf_crd 111,734, rsf_spr 44,174, rsf_rob 41,993, rsf_ing 37,883, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.4 ns (367,107 cells after repair, total negative slack -29,524 ns), worst in rsf_crd. Per unit: rsf_crd -14.4, rsf_rob -14.4, rsf_ing -13.3, rsf_csr -9.6, rsf_rsm -8.4, rsf_spr -5.8, rsf_sm -5.8, rsf_cal +1.1 ns | `make synth` |
 
 ## Known issues
 
@@ -125,22 +125,23 @@ there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
   described in the history of this list. `make synth` on this release's
-  RTL before its last change gives 279,996 cells and 58,040 flip-flops before repair, against
-  150,000 and 20,000. rsf_crd has 111,576 cells (25,578 flip-flops),
+  RTL gives 280,153 cells and 58,040 flip-flops before repair, against
+  150,000 and 20,000. rsf_crd has 111,734 cells (25,578 flip-flops),
   because the source and destination tables hold one word of four flows
   per peer. Their 16-word tables fall below the RAM wrapper's size for a
   macro, so they are flip-flops, and each compute stage has four copies of
   the flow rules. The table split that "Accesses per cycle" in
   `doc/architecture.rst` names, or macros for these tables, would win most
-  of that back. rsf_crd, rsf_spr (43,833) and rsf_rob (41,993) are over
-  the unit limit of 40,000, then rsf_ing 38,225, rsf_rsm 30,250, rsf_csr
+  of that back. rsf_crd, rsf_spr (44,174) and rsf_rob (41,993) are over
+  the unit limit of 40,000, then rsf_ing 37,883, rsf_rsm 30,250, rsf_csr
   10,448, rsf_cal 3,254 and rsf_sm 412. After repair the worst setup slack
-  is -14.3 ns (367,219 cells, total negative slack -38,817 ns), worst at
+  is -14.4 ns (367,107 cells, total negative slack -29,524 ns), worst at
   the parity register of the grant lane push of the destination table
   (`u_crd/u_dst/u_out`), then a pipeline stage of the resequencer
-  (-13.3 ns), the update register of the VOQ table in rsf_ing (-11.8 ns),
-  a window state register of rsf_rsm (-9.7 ns), a drop counter of rsf_csr
-  (-9.6 ns), rsf_spr (-5.8 ns), rsf_sm (-5.1 ns) and rsf_cal (-0.8 ns).
+  (-14.4 ns), the update register of the VOQ table in rsf_ing (-13.3 ns),
+  a drop counter of rsf_csr (-9.6 ns), a window state register of rsf_rsm
+  (-8.4 ns), rsf_spr (-5.8 ns) and rsf_sm (-5.8 ns), while rsf_cal meets
+  timing (+1.1 ns).
   Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
   that unit slack moves by about 3 ns between runs from placement alone.
   `make pnr` has not been run.
