@@ -88,12 +88,13 @@ What is built and runs at the top level today:
 
 Every figure names the make target that measured it. Targets are those of
 the requirements. This release's figures come from one `.ci/run` on a clean
-clone of its final tree (lint, elab, six proofs, `make test`, coverage and
-the CI rows of the deliberate test bugs), and the size and timing from
-`make synth` on the same RTL before its last change, the give-way of a
-blocked control cell offer in `rsf_crd_msg`, which adds no register. Later commits changed only this README and
-`dv/known_failures.list`. Not run on this release's RTL: `make campaign`,
-`make faultsim`, `make model` and `make gls`.
+clone of its final RTL and testbench (lint, elab, six proofs, `make test`,
+coverage and the whole table of deliberate test bugs), and the size and
+timing from `make synth` on the same RTL. Later commits changed only this
+README, `doc/testplan.rst` and `scripts/mutants.sh`, which now builds a
+top-level test of a deliberate test bug with four jobs instead of two. Not
+run on this release's RTL:
+`make campaign`, `make faultsim`, `make model` and `make gls`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -111,7 +112,8 @@ blocked control cell offer in `rsf_crd_msg`, which adds no register. Later commi
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,162 of 2,187), 85.4% of branches (65,029 of 76,182, missed), 20 of 23 cover points hit (missed) | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,162 of 2,187), 85.4% of branches (65,560 of 76,812, missed), 20 of 23 cover points hit (missed) | `make coverage` |
+| Deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | every row killed, at most two waived with a reason | 43 of 44 killed, M030 survives and is waived | `make mutants` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,830 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,153 cells and 58,040 flip-flops. rsf_crd 111,734, rsf_spr 44,174, rsf_rob 41,993, rsf_ing 37,883, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
@@ -152,7 +154,10 @@ there without failing it.
   figures move by thousands of cycles with the traffic and with the set of
   testbench modules: `top_plane_kill` read 13,503 cycles at its seed on a
   build of the RTL before the give-way of a blocked control cell offer, and
-  `top_link_kill` 3,200 there. Over 1,024-cycle windows the slowest
+  `top_link_kill` 3,200 there. They also move with the seed: on a build of
+  this release's RTL `top_plane_kill` read 5,247 and 10,175 cycles at seeds
+  1 and 2, and `top_sched_plane_loss` 6,143 and 4,479, so both meet the
+  target only at their listed seeds. Over 1,024-cycle windows the slowest
   endpoint falls below 4 Gb/s without a kill (`top_throughput`, 112 of 360
   windows), because reassembly delivers whole packets and one 1,500-byte
   packet is 0.75 Gb/s of such a window, so a late dip ends a recovery late.
@@ -439,7 +444,7 @@ there without failing it.
   come from one build of the final tree.
 - Deliberate test bugs: 44 rows are in `dv/mutants/mutants.tsv`, and CI
   runs all of them with `make mutants`. On this release `.ci/run` killed
-  @KILLED@ and waived M030, with its reason in `dv/mutants/waivers.tsv`. A
+  43 and waived M030, with its reason in `dv/mutants/waivers.tsv`. A
   missing push of a window onto the grant scheduler's active list only
   reorders the first visits of the windows of one control cell by a cycle,
   and the grant scheduler rules of `doc/interface.rst` fix no such order.
@@ -479,6 +484,12 @@ there without failing it.
   inside the limit that follows such a resync was answered with
   `gnt_resync` again, while the "Sync epochs" table records such a
   request. No correct source sends it, and no test keeps that case.
+- `.ci/run` took 105 minutes on a clean clone of this release, against the
+  half hour that the requirements aim at once coverage, proofs and
+  deliberate test bugs run. The test builds take most of it: 22 minutes of
+  builds in `make test`, 34 in `make coverage`, which builds every test
+  again with coverage counters, and 21 for the one top-level build of a
+  deliberate test bug (M035), at two jobs in that run.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
   `top_ctl_flood` and `top_flush_ctl_burst` both declare. The stand-in
@@ -497,16 +508,13 @@ there without failing it.
   in `make test-pdk`, outside CI.
 
 `.ci/run` ran once on a clean clone of this release's final RTL and
-testbench, in 45 minutes. Lint and elab were clean, 6 of 6 proofs passed,
-and `make test` passed 156 of 162 tests. Of the six that failed, five were
-listed in `dv/known_failures.list` and the sixth, `top_mask_slow_plane`,
-was listed after that run with its reason. The coverage figures are those
-of the table, and the CI rows of the deliberate test bugs gave 32 killed
-and M030 waived. `make lint`, `make audit` (0 unexplained) and
-`make inject-sites` ran on the final RTL, and `make synth` ran on the same
-RTL before the give-way of a blocked control cell offer, a change of
-`rsf_crd_msg` that adds no register. `make campaign`, `make faultsim`,
-`make model` and `make gls` did not run on this RTL.
+testbench, in 105 minutes. Lint and elab were clean, 6 of 6 proofs
+passed, and `make test` passed 159 of 165 tests, while the six that failed
+are listed in `dv/known_failures.list`. The coverage figures are those of
+the table, and the whole table of deliberate test bugs gave 43
+killed and M030 waived. `make lint`, `make audit` (0 unexplained),
+`make inject-sites` and `make synth` ran on the same RTL. `make campaign`,
+`make faultsim`, `make model` and `make gls` did not run on this RTL.
 
 ## Running
 
