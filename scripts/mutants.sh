@@ -11,10 +11,11 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
-# One row in its own copy of the tree. The test builds with two jobs
-# because the rows themselves run in parallel.
+# One row in its own copy of the tree. A unit test builds with two jobs
+# because the rows themselves run in parallel, while a top-level test gets
+# four, because its build takes far longer than any unit's.
 run_row() {
-  local id="$1" unit file line old new test copy result
+  local id="$1" unit file line old new test copy result build_jobs
   IFS=$'\t' read -r _ unit file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   copy="$out/$id"
 
@@ -34,8 +35,13 @@ run_row() {
   NEW_TEXT="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] {print ENVIRON["NEW_TEXT"]; next} {print}' \
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
+  build_jobs=2
+  if awk -v t="$test" '$1 == t && $4 == "tb_top" {found = 1} END {exit !found}' dv/tests.list; then
+    build_jobs=4
+  fi
+
   # a mutant often leaves a signal unused, which is no reason to skip it
-  (cd "$copy" && JOBS=1 BUILD_JOBS=2 TEST_OUT=build/test EXTRA_VERILATOR_FLAGS=-Wno-fatal \
+  (cd "$copy" && JOBS=1 BUILD_JOBS=$build_jobs TEST_OUT=build/test EXTRA_VERILATOR_FLAGS=-Wno-fatal \
     scripts/run_tests.sh "$test" > mutant.log 2>&1)
   result=$(cat "$copy/build/test/$test/result" 2> /dev/null || echo NORESULT)
   case "$result" in
