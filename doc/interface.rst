@@ -668,6 +668,16 @@ for a lost peer never holds
 ``s_axis_tready``. The peer stops being lost when a control cell from it is
 accepted.
 
+A peer that is not enabled (at or above the active endpoint count, with its
+``PEER_EN`` bit clear, or this endpoint itself) is never lost, and its silence
+count starts again when it is enabled. It hears no control cell from us
+meanwhile and may count us lost. So when a peer stops being enabled, we unsync
+our flows toward it once, as at the start of a loss, but flush nothing for it.
+Each of those flows sends a sync request and waits for its grant before its
+next packet, whether the peer counted us lost or not. The windows we keep for
+the peer are left as they are, because a peer that counted us lost resyncs its
+own flows.
+
 Timing grid
 ===========
 
@@ -1045,8 +1055,11 @@ ends or the endpoint count grows back meanwhile. ``ING_FLUSH`` counts the flushe
 whether the packet was queued, dropped at ingress or dropped at a disable. For example, a lost peer with two
 credit packets of 3 and 5 cells queued and one of 2 cells arriving adds 10.
 
-Packets already queued for a destination whose ``PEER_EN`` bit is cleared
-stay queued, and they are sent once the bit is set again.
+Credit packets already queued for a destination whose ``PEER_EN`` bit is
+cleared stay queued, and no go is given for them until the bit is set again.
+The packet being sent and the one already charged behind it finish. A
+scheduled packet still leaves in its calendar slots, so software takes a
+peer's slots out of the calendar before it clears the peer's bit.
 
 Resequencing and egress
 =======================

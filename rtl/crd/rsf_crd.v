@@ -200,6 +200,7 @@ module rsf_crd (
   wire [RSF_NUM_CLASSES*ReqW-1:0] dst_lane_bits;
   wire                            dst_lane_done;
   wire [          RSF_NUM_EP-1:0] unsync_mask;
+  wire [          RSF_NUM_EP-1:0] flow_unsync_mask;
   wire [          RSF_NUM_EP-1:0] forget_mask;
   wire                            src_trigger_valid;
   wire [            RSF_EP_W-1:0] src_trigger_peer;
@@ -332,6 +333,7 @@ module rsf_crd (
       .clear                 (clear),
       .csr_class_mode        (csr_class_mode),
       .csr_ep_count          (csr_ep_count),
+      .csr_peer_en           (csr_peer_en),
       .ing_voq_upd_valid     (ing_voq_upd_valid),
       .ing_voq_upd_voq       (ing_voq_upd_voq),
       .ing_voq_upd_cells     (ing_voq_upd_cells),
@@ -354,7 +356,7 @@ module rsf_crd (
       .lane_peer             (lane_peer),
       .lane_bits             (src_lane_bits),
       .lane_done             (src_lane_done),
-      .unsync_mask           (unsync_mask),
+      .unsync_mask           (flow_unsync_mask),
       .tx_rd_en              (tx_rd_en),
       .tx_rd_addr            (tx_rd_addr),
       .tx_rd_data            (src_tx_data),
@@ -506,6 +508,7 @@ module rsf_crd (
       .dst_lane_bits       (dst_lane_bits),
       .dst_lane_done       (dst_lane_done),
       .unsync_mask         (unsync_mask),
+      .flow_unsync_mask    (flow_unsync_mask),
       .forget_mask         (forget_mask),
       .src_trigger_valid   (src_trigger_valid),
       .src_trigger_peer    (src_trigger_peer),

@@ -46,6 +46,7 @@ module rsf_crd_msg (
     dst_lane_bits,
     dst_lane_done,
     unsync_mask,
+    flow_unsync_mask,
     forget_mask,
     src_trigger_valid,
     src_trigger_peer,
@@ -125,6 +126,7 @@ module rsf_crd_msg (
   output wire [RSF_NUM_CLASSES*ReqW-1:0] dst_lane_bits;
   input wire dst_lane_done;
   output wire [RSF_NUM_EP-1:0] unsync_mask;
+  output wire [RSF_NUM_EP-1:0] flow_unsync_mask;
   output wire [RSF_NUM_EP-1:0] forget_mask;
   input wire src_trigger_valid;
   input wire [RSF_EP_W-1:0] src_trigger_peer;
@@ -258,6 +260,7 @@ module rsf_crd_msg (
       .dst_lane_bits       (dst_lane_bits),
       .dst_lane_done       (dst_lane_done),
       .unsync_mask         (unsync_mask),
+      .flow_unsync_mask    (flow_unsync_mask),
       .forget_mask         (forget_mask),
       .restart_evt         (restart_evt),
       .stale_evt           (stale_evt),

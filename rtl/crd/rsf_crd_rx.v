@@ -38,6 +38,7 @@ module rsf_crd_rx (
     dst_lane_bits,
     dst_lane_done,
     unsync_mask,
+    flow_unsync_mask,
     forget_mask,
     restart_evt,
     stale_evt,
@@ -95,6 +96,7 @@ module rsf_crd_rx (
   output wire [RSF_NUM_CLASSES*ReqW-1:0] dst_lane_bits;
   input wire dst_lane_done;
   output wire [RSF_NUM_EP-1:0] unsync_mask;
+  output wire [RSF_NUM_EP-1:0] flow_unsync_mask;
   output wire [RSF_NUM_EP-1:0] forget_mask;
   output wire restart_evt;
   output wire stale_evt;
@@ -133,6 +135,9 @@ module rsf_crd_rx (
   reg  [            RSF_NUM_EP-1:0] unsync_d;
   wire [            RSF_NUM_EP-1:0] unsync_q;
   reg  [            RSF_NUM_EP-1:0] forget_d;
+  wire [            RSF_NUM_EP-1:0] enabled_q;
+  wire [            RSF_NUM_EP-1:0] stopped_d;
+  wire [            RSF_NUM_EP-1:0] stopped_q;
   wire [            RSF_NUM_EP-1:0] forget_q;
   reg  [          4*RSF_NUM_EP-1:0] peer_rx_mask_d;
   wire [                EntryW-1:0] entry_in;
@@ -149,7 +154,7 @@ module rsf_crd_rx (
   wire [                  UpdW-1:0] upd_d;
 
   wire                              stale_cmp_err;
-  wire [                       8:0] reg_err;
+  wire [                       9:0] reg_err;
 
   // Comparator outputs we do not need at this site
   /* verilator lint_off UNUSEDSIGNAL */
@@ -340,11 +345,30 @@ module rsf_crd_rx (
   // since reset or the last enable, which is what the known flag of the
   // sequence check records. Until then the echo holds its reset value and
   // must open nothing at the peer.
-  assign echo_valid_q  = known_q;
+  assign echo_valid_q = known_q;
 
-  assign crd_peer_lost = lost_q;
-  assign unsync_mask   = unsync_q;
-  assign forget_mask   = forget_q;
+  // A peer we stop serving is never lost here, but it may count us lost
+  // while we are silent toward it. So our flows toward it are unsynced once
+  // when it stops being enabled, and each one syncs again before its next
+  // packet. Our windows for it stay as they are.
+  assign stopped_d = clear ? {RSF_NUM_EP{1'b0}} : (enabled_q & ~peer_enabled);
+
+  rsf_preg #(
+      .WIDTH(2 * RSF_NUM_EP)
+  ) u_enabled (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    ({clear ? {RSF_NUM_EP{1'b0}} : peer_enabled, stopped_d}),
+      .q    ({enabled_q, stopped_q}),
+      .err  (reg_err[9])
+  );
+
+  assign crd_peer_lost    = lost_q;
+  assign unsync_mask      = unsync_q;
+  assign flow_unsync_mask = unsync_q | stopped_q;
+  assign forget_mask      = forget_q;
 
   rsf_preg #(
       .WIDTH(2)

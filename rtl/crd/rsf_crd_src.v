@@ -16,6 +16,7 @@ module rsf_crd_src (
     clear,
     csr_class_mode,
     csr_ep_count,
+    csr_peer_en,
     ing_voq_upd_valid,
     ing_voq_upd_voq,
     ing_voq_upd_cells,
@@ -91,6 +92,7 @@ module rsf_crd_src (
   input wire clear;
   input wire [RSF_NUM_CLASSES*RSF_MODE_W-1:0] csr_class_mode;
   input wire [RSF_EPCNT_W-1:0] csr_ep_count;
+  input wire [RSF_NUM_EP-1:0] csr_peer_en;
   input wire ing_voq_upd_valid;
   input wire [RSF_VOQ_W-1:0] ing_voq_upd_voq;
   input wire [RSF_VOQ_CNT_W-1:0] ing_voq_upd_cells;
@@ -183,16 +185,17 @@ module rsf_crd_src (
 
   genvar v;
 
-  // A destination cut off by a smaller endpoint count gets no go, because
-  // rsf_ing is flushing its queues one cell at a time and a go would start
-  // a packet in the middle.
+  // A destination removed from service gets no go. Past a smaller endpoint
+  // count rsf_ing is flushing its queues one cell at a time, and a go would
+  // start a packet in the middle. With its PEER_EN bit clear its packets
+  // wait for the bit.
   wire [RSF_NUM_VOQ-1:0] voq_removed;
 
   generate
     for (v = 0; v < RSF_NUM_VOQ; v = v + 1) begin : g_removed
       localparam integer Dest = v / RSF_NUM_CLASSES;
       localparam [RSF_EPCNT_W-1:0] DestIndex = Dest[RSF_EPCNT_W-1:0];
-      assign voq_removed[v] = DestIndex >= csr_ep_count;
+      assign voq_removed[v] = (DestIndex >= csr_ep_count) || !csr_peer_en[Dest];
     end
   endgenerate
 
