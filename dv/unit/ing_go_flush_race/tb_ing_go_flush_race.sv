@@ -138,6 +138,7 @@ module tb_ing_go_flush_race;
       .clear                 (crd_clear),
       .csr_class_mode        (8'h00),
       .csr_ep_count          (csr_ep_count),
+      .csr_peer_en           (16'hFFFF),
       .ing_voq_upd_valid     (ing_voq_upd_valid),
       .ing_voq_upd_voq       (ing_voq_upd_voq),
       .ing_voq_upd_cells     (ing_voq_upd_cells),
