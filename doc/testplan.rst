@@ -270,6 +270,21 @@ came in between.
        started, and traffic with the live peers goes on. The ``ING_FLUSH``
        count of its queued packets is left to the top level.
      - ``crd_peer_lost``
+   * - A peer leaves the enabled set while a packet toward it is in progress
+       and more are queued, by its ``PEER_EN`` bit for 1,500 cycles, by an
+       ``EP_COUNT`` below it for 4,000, by ``PEER_EN`` for 8,000 with its
+       control cells coming back three ticks after the enable, and by
+       ``PEER_EN`` for three cycles. The packet in progress finishes and no
+       other packet toward the peer is started while it is out. No control
+       cell goes to it, its windows toward us send rob no sync, and it is
+       never counted lost, nor within six ticks of the enable. After the
+       enable every flow toward it sends a sync request, in the first
+       control cell for a flow with work after a long absence, and starts
+       no packet before a grant of that request's epoch comes back. Every
+       packet kept queued, and every packet given after ``EP_COUNT`` is
+       raised again, reaches the peer. The same holds for a flow whose sync
+       request is unanswered when the bit is cleared.
+     - ``crd_peer_off``
    * - Start-up with skewed planes and duplicated, reordered sync requests.
        No window is rewound and nothing is dropped. An older and then a newer
        copy of a sync to the same session end in the same state.
