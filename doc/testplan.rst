@@ -248,6 +248,25 @@ came in between.
        others that never left or were cut, each packet within 40 cycles of
        a count change going to one counter or the other.
      - ``top_flush_go_race``
+   * - Four endpoints, eight rounds, each with its own source, destination
+       and ``REFRESH`` (320 to 1,000 at the source, 320 to 2,048 at the
+       destination). The source's host keeps three packets of 64 to 1,024
+       bytes queued or in flight for every peer in every class. At a random
+       cycle the destination's ``PEER_EN`` bit is cleared at the source.
+       Six rounds keep it clear for 600 to 4,000 cycles beyond six of the
+       destination's refresh ticks, so the destination counts the source
+       lost, and two end it before five ticks where the tick allows. Meanwhile
+       the host keeps one packet of each class for the destination at the
+       port. After the clear at most two packets to the destination start,
+       none later than 648 cycles after it, and no control cell goes to it.
+       ``ING_DEST`` grows by exactly the packets given while the bit is clear,
+       none of them arrives, and ``ING_FLUSH`` does not move. Every packet
+       queued for the destination at the clear and every one given after the
+       bit is set again is delivered, and ``ROB_UNSYNCED`` stays zero at the
+       destination. After the set, the first packet of each class to the
+       destination follows a sync request of that class and a grant that
+       echoes its epoch and was sent after it.
+     - ``top_peer_en_hold``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16

@@ -75,3 +75,4 @@ dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
 dv/top/top_rob_loss_mask_close/tb_top_rob_loss_mask_close.sv
+dv/top/top_peer_en_hold/tb_top_peer_en_hold.sv
