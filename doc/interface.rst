@@ -1883,12 +1883,18 @@ which ``make model`` runs with rumur. The model has one source flow and one
 window. Each direction holds up to two messages in flight, which may be lost
 or delivered in any order, so it stands for two planes. A data cell can be
 overtaken by one later cell and a control cell by one later control cell.
-Either end can be reset at any time, the source can lose its peer while the
-flow is synced, and the destination can lose its peer while the window is
-synced. At some point faults stop, and from then on nothing is
-lost or reset. After every step we rotate the sequence and control numbers so
-that the sender's own counter is zero, which covers a wrap at every position
-without extra states.
+Either end can be reset at any time, and the destination can lose its peer
+while the window is synced. The source can stop serving its peer at any time
+(the peer's ``PEER_EN`` bit is cleared or ``EP_COUNT`` shrinks past it) and
+serve it again later. A stop unsyncs a synced flow exactly as a peer loss
+does and leaves an unsynced flow as it is, so a stop followed at once by
+serving again also stands for a peer loss at the source, in any state. While
+the source does not serve its peer, it drops every message from it, sends no
+request or announcement and starts no packet, but the cells of the packet in
+progress still leave. At some point faults stop, and from then on nothing is
+lost or reset and the source serves its peer. After every step we rotate the
+sequence and control numbers so that the sender's own counter is zero, which
+covers a wrap at every position without extra states.
 
 The model has no planes, stamps or plane masks, so it does not model the
 loss rule of `Resequencing and egress`_. A skip by plane order is one of its
@@ -1966,9 +1972,9 @@ is reset, and the data checks compare sessions and sequence numbers.
      - Result
      - Run time
    * - ``credit_msgs``
-     - 3,046,416
+     - 4,566,100
      - No error found
-     - 252 s with two threads on a busy 8-core machine
+     - 288 s with two threads on a busy 8-core machine
    * - ``plane_join``
      - 3,558,693
      - No error found
@@ -1983,19 +1989,19 @@ To see that the model can fail, we planted one fault at a time in a copy.
    * - Fault
      - Caught by
    * - The destination applies a sync request with its applied epoch
-     - Credit conservation, after 3,017 states
+     - Credit conservation, after 32,813 states
    * - A completion grant ignores the window
-     - Window bound, after 4,130 states
+     - Window bound, after 42,317 states
    * - The source takes a grant of another epoch
-     - Ownership, after 40,647 states
+     - Ownership, after 25,222 states
    * - A quiet destination takes requests and data
-     - Credit conservation, after 93,050 states
+     - Credit conservation, after 75,992 states
    * - The source takes a late grant behind its limit and skips its control
        sequence check
-     - Credit conservation, after 19,412 states
+     - Credit conservation, after 33,011 states
    * - After a peer loss the window applies a sync request of the epoch it
        kept
-     - Credit conservation, after 31,345 states
+     - Credit conservation, after 24,380 states
    * - An unsynced source ignores a resync that echoes its epoch
      - Cells keep flowing (liveness), after 3,000,184 states
 
@@ -2016,12 +2022,14 @@ What the model leaves out
   reset. It leaves its quiet period only once one of its announcements has
   arrived, none is still in flight, and nothing the peer sent before hearing
   the last copy is still in flight. Every copy is thus treated as relied
-  upon, including the ones sent after 512 cycles.
-* Peer loss at the source is only taken while the flow is synced and nothing
-  from the destination is in flight, because in the block it follows four
-  refresh periods of silence and ends with an accepted control cell.
+  upon, including the ones sent after 512 cycles. A source that restarts
+  while it does not serve its peer stays quiet in the model until it serves
+  the peer again and one of its announcements has arrived. The block ends its
+  quiet period on time, and that peer gets no announcement of the restart.
+* The packet charged behind the one in progress. The model's source charges
+  a packet only when it starts it.
 
-The number of resets is not bounded.
+The number of resets and stops is not bounded.
 
 Decisions and counterexamples
 -----------------------------
@@ -2049,7 +2057,7 @@ Each counterexample below is also a test.
        When the model advanced it at once, the window accepted cells of the
        new session under the old sync.
      - ``crd_resync_mid_packet``
-   * - Announcements and peer loss can advance the epoch of an idle unsynced
+   * - Announcements and resyncs can advance the epoch of an idle unsynced
        flow, but its next sync reports the same ``next_seq``. A window that
        applies an older copy and then a newer one ends in the same state, so
        syncing again to the same session is allowed.

@@ -51,6 +51,7 @@ type
   Source: record
     quiet: boolean;
     announced: boolean;
+    serving: boolean;
     synced: boolean;
     epoch: Epoch;
     next: Seq;
@@ -141,14 +142,6 @@ begin
     if isundefined(bwd[i].kind) then return true; endif;
   endfor;
   return false;
-end;
-
-function bwd_empty(): boolean;
-begin
-  for i: BwdSlot do
-    if !isundefined(bwd[i].kind) then return false; endif;
-  endfor;
-  return true;
 end;
 
 procedure fwd_put(m: Msg);
@@ -394,9 +387,13 @@ begin
   undefine src.limit;
 end;
 
+-- PEER_EN keeps its value over a restart.
 procedure src_reset();
+var serving: boolean;
 begin
+  serving := src.serving;
   undefine src;
+  src.serving := serving;
   src.quiet := true;
   src.announced := false;
   src.synced := false;
@@ -473,6 +470,7 @@ begin
   undefine fwd;
   undefine bwd;
   undefine applied;
+  src.serving := true;
   src_reset();
   dst_reset();
   calm := false;
@@ -492,13 +490,14 @@ ruleset len: 1..MAX_PKT do
   end;
 endruleset;
 
--- After calm nothing is lost or reset, so the liveness property can ask for
--- progress.
+-- After calm nothing is lost or reset and the source serves its peer, so the
+-- liveness property can ask for progress.
 rule "faults stop"
   !calm
 ==>
 begin
   calm := true;
+  src.serving := true;
   normalize();
 end;
 
@@ -528,16 +527,6 @@ begin
   normalize();
 end;
 
--- Peer loss seen at the source alone. It takes four refresh periods of
--- silence, so nothing the destination sent before it is still in flight.
-rule "source loses the peer"
-  !calm & !src.quiet & src.synced & bwd_empty()
-==>
-begin
-  src_unsync();
-  normalize();
-end;
-
 -- Peer loss seen at the destination alone. Its own grants may still be in
 -- flight, and the source may send more copies of the sync request it last
 -- sent.
@@ -546,6 +535,27 @@ rule "destination loses the peer"
 ==>
 begin
   dst_lose();
+  normalize();
+end;
+
+-- The peer's PEER_EN bit is cleared, or EP_COUNT shrinks past it. The block
+-- unsyncs the flow as at a peer loss, and a flow that is already unsynced
+-- keeps its epoch. A stop followed at once by serving again is therefore
+-- also the source's own peer loss, in any state.
+rule "source stops serving the peer"
+  !calm & src.serving
+==>
+begin
+  src.serving := false;
+  if src.synced then src_unsync(); endif;
+  normalize();
+end;
+
+rule "source serves the peer again"
+  !src.serving
+==>
+begin
+  src.serving := true;
   normalize();
 end;
 
@@ -572,7 +582,7 @@ endruleset;
 -- source
 
 rule "source announces restart"
-  src.quiet & fwd_free()
+  src.quiet & src.serving & fwd_free()
 ==>
 var m: Msg;
 begin
@@ -599,7 +609,7 @@ begin
 end;
 
 rule "source starts a packet"
-  !src.quiet & src.synced & src.remain = 0 & src.head > 0
+  !src.quiet & src.serving & src.synced & src.remain = 0 & src.head > 0
   & sdist(src.next, src.limit) >= src.head
   & sdist(src.next, src.limit) < SEQ_HALF
 ==>
@@ -632,7 +642,7 @@ end;
 -- A flow that is not synced asks for a sync only after its packet in progress
 -- is out, so the next_seq it reports is final.
 rule "source sends a request"
-  !src.quiet & (src.synced | src.remain = 0) & fwd_free()
+  !src.quiet & src.serving & (src.synced | src.remain = 0) & fwd_free()
 ==>
 var m: Msg;
 begin
@@ -664,7 +674,10 @@ ruleset i: BwdSlot do
     m := bwd[i];
     undefine bwd[i];
 
-    if m.kind = ANN then
+    if !src.serving then
+      -- peer not enabled, dropped
+
+    elsif m.kind = ANN then
       for j: FwdSlot do
         if !isundefined(fwd[j].kind) then fwd[j].pre := true; endif;
       endfor;
