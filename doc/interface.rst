@@ -2003,11 +2003,17 @@ To see that the model can fail, we planted one fault at a time in a copy.
        kept
      - Credit conservation, after 24,380 states
    * - An unsynced source ignores a resync that echoes its epoch
-     - Cells keep flowing (liveness), after 3,000,184 states
+     - Cells keep flowing (liveness), after 4,518,796 states
 
 The source's test that a new limit lies ahead of its own never decides in the
 model, because the control sequence check already drops every late grant.
 Removing that test alone gives no error.
+
+A stop that leaves a synced flow synced gives no error either. When the
+window has lost its peer meanwhile, the source's next request is answered
+with a resync, and the cells it sends before that are dropped by the
+unsynced window. The model allows such drops and tracks no packets, so it
+does not show that the unsync at a stop keeps those packets from being lost.
 
 What the model leaves out
 -------------------------
