@@ -216,7 +216,12 @@ module tb_top_peer_en_hold;
       late++;
       last = sop_time[i];
     end
-    foreach (ctrl_time[i]) if (ctrl_time[i] > clear_at + CTRL_SLACK && ctrl_time[i] < set_at) stray++;
+    foreach (ctrl_time[i])
+    if (ctrl_time[i] > clear_at + CTRL_SLACK && ctrl_time[i] < set_at) begin
+      stray++;
+      $display("round %0d: control cell to ep%0d at +%0d after the clear", round, dest,
+               ctrl_time[i] - clear_at);
+    end
     $display("round %0d: %0d packets to ep%0d started after the clear%s, %0d control cells to it after +%0d",
              round, late, dest, last >= 0 ? $sformatf(", the last at +%0d", last - clear_at) : "",
              stray, CTRL_SLACK);
