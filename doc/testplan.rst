@@ -242,8 +242,15 @@ came in between.
        SOP cell left before it, in sequence order. At most two packets to
        ep3 start after a removal, and none later than 300 cycles after it. A
        packet that started leaves whole unless a disable cut it, at most one
-       is cut per disable, and a packet that left whole after ep3's return
-       is delivered. ``ING_DEST`` counts the packets that reached the port
+       is cut per disable, and one that left whole in the count phase is
+       delivered. Every packet to ep3 taken more than 40 cycles
+       after a return is delivered whole and in order, unless it was still
+       queued at the next removal or a disable took it, and each lost one is
+       named. A packet counts as queued at the removal only if no later
+       packet of its flow left before it. After each return, the first
+       credit cell of every class to ep3 must follow a control cell to ep3
+       with a sync request for that class, sent after the return.
+       ``ING_DEST`` counts the packets that reached the port
        while ep3 was removed, and ``ING_FLUSH`` the unsent cells of the
        others that never left or were cut, each packet within 40 cycles of
        a count change going to one counter or the other.

@@ -37,7 +37,7 @@ module tb_top_flush_go_race;
 
   bit feeding;
   bit checking;
-  bit count_phase;
+  bit holding;
   longint cut_after = -1;
   longint off_from = -1;
   longint off_until = -1;
@@ -46,7 +46,13 @@ module tb_top_flush_go_race;
   int sent_cells[longint];
   longint last_start[longint];
   longint peer_sops[$];
-  longint peer_syncs[$];
+
+  // Credit cells and sync requests of the source to the peer, per class
+  longint peer_cells[RSF_NUM_CLASSES][$];
+  longint peer_syncs[RSF_NUM_CLASSES][$];
+
+  // Packets a disable may have taken
+  bit at_disable[longint];
 
   longint low_change[$];
   longint high_change[$];
@@ -74,15 +80,31 @@ module tb_top_flush_go_race;
     while (feeding) begin
       while (tb_top.h.drv[SOURCE].queue.size() < PORT_DEPTH) begin
         int dst = $urandom_range(2) != 0 ? PEER : 1 + $urandom_range(PEER - 2);
-        rsf_packet p = tb_top.h.drv[SOURCE].send(dst, $urandom_range(RSF_NUM_CLASSES - 1),
-                                                 $urandom_range(MAX_LEN, MIN_LEN));
-        if (dst == PEER && count_phase) begin
-          p.may_lose = 1;
-          p.loss_reason = "refused or flushed while the peer was beyond the endpoint count";
-        end
-        given.push_back(p);
+        given.push_back(tb_top.h.drv[SOURCE].send(dst, $urandom_range(RSF_NUM_CLASSES - 1),
+                                                  $urandom_range(MAX_LEN, MIN_LEN)));
       end
       tb_top.h.wait_cycles(4);
+    end
+  endtask
+
+  // From the removal to the return plus EDGE_MARGIN, every packet to the peer that the port has
+  // taken and that has not left whole may be flushed or refused. Packets taken later are not
+  // marked, so the scoreboard fails on their loss. Those still queued at the next removal are
+  // marked then.
+  task automatic hold_removed();
+    while (holding) begin
+      for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+        int flow = rsf_flow(SOURCE, PEER, c);
+        foreach (tb_top.h.model.pending[flow][i]) begin
+          rsf_packet p = tb_top.h.model.pending[flow][i];
+          longint key = packet_key(flow, p.pkt_no);
+          if (p.accept_time == 0 || p.may_lose || p.must_lose) continue;
+          if (sent_cells.exists(key) && sent_cells[key] >= p.num_cells()) continue;
+          p.may_lose = 1;
+          p.loss_reason = "queued or refused while the peer was beyond the endpoint count";
+        end
+      end
+      tb_top.h.wait_cycles(1);
     end
   endtask
 
@@ -110,13 +132,13 @@ module tb_top_flush_go_race;
         int flow;
         bit has_tag;
         if (h.kind == RSF_KIND_CTRL && h.dst == PEER)
-          for (int c = 0; c < RSF_NUM_CLASSES; c++)
-          if (rsf_decode_lane(cells[i].payload, c).req_sync) begin
-            peer_syncs.push_back(starts[i]);
-            break;
+          for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+            rsf_ctl_lane_t lane = rsf_decode_lane(cells[i].payload, c);
+            if (lane.req_valid && lane.req_sync) peer_syncs[c].push_back(starts[i]);
           end
         if (h.kind != RSF_KIND_CREDIT) continue;
         cells_checked++;
+        if (h.dst == PEER) peer_cells[h.cls].push_back(starts[i]);
         if (cut_after >= 0 && starts[i] > cut_after) begin
           foreach (open_pkt[f]) open_pkt[f] = -1;
           cut_after = -1;
@@ -241,6 +263,7 @@ module tb_top_flush_go_race;
             if (!p.must_lose) begin
               p.may_lose = 1;
               p.loss_reason = "in flight, started or charged at a disable";
+              at_disable[key] = 1;
             end
           end
         tb_top.h.model.forget_flow(flow);
@@ -293,6 +316,10 @@ module tb_top_flush_go_race;
     tb_top.h.wait_cycles($urandom_range(3_000));
     commit_count(LOW_COUNT, boundary);
     low = boundary + COUNT_LAG;
+    holding = 1;
+    fork
+      hold_removed();
+    join_none
 
     for (int c = 0; c < RSF_NUM_CLASSES; c++) tb_top.h.model.forget_flow(rsf_flow(SOURCE, PEER, c));
     commit_count(TB_NUM_EP, boundary);
@@ -300,6 +327,8 @@ module tb_top_flush_go_race;
     high = boundary + COUNT_LAG;
     low_change.push_back(low);
     high_change.push_back(high);
+    while (tb_top.h.cycle <= high + EDGE_MARGIN) tb_top.h.wait_cycles(1);
+    holding = 0;
 
     // Only packets started before the change may leave for the peer while it is removed
     foreach (peer_sops[i])
@@ -319,17 +348,40 @@ module tb_top_flush_go_race;
           "count round %0d: a packet to removed ep%0d started at cycle %0d, %0d cycles after the flush began",
           round, PEER, last_sop, last_sop - low));
     wait_resumed($sformatf("count round %0d", round), high);
-    report_return(round, high);
   endtask
 
-  // What the source sent to the peer after it came back, before its first packet
-  function automatic void report_return(int round, longint high);
-    longint first_sop = -1;
-    int syncs = 0;
-    foreach (peer_sops[i]) if (first_sop < 0 && peer_sops[i] > high) first_sop = peer_sops[i];
-    foreach (peer_syncs[i]) if (peer_syncs[i] > high && peer_syncs[i] < first_sop) syncs++;
-    $display("count round %0d: first SOP to ep%0d %0d cycles after its return, %0d control cells with a sync request before it",
-             round, PEER, first_sop - high, syncs);
+  // While the peer is out of the count, the source unsyncs its flows toward it. After the return,
+  // the first credit cell of each class to the peer must therefore follow a control cell to the
+  // peer with a sync request for that class, sent after the return. A round ends at the next
+  // removal, and the last one at the first disable.
+  function automatic void check_resync();
+    foreach (high_change[r]) begin
+      // The count may change one cycle before high
+      longint from = high_change[r] - 1;
+      longint to = r + 1 < low_change.size() ? low_change[r + 1] :
+          disable_at.size() != 0 ? disable_at[0] : tb_top.h.cycle;
+      string shown = "";
+      for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+        longint first = -1;
+        int syncs = 0;
+        foreach (peer_cells[c][i])
+        if (peer_cells[c][i] >= from && peer_cells[c][i] < to &&
+            (first < 0 || peer_cells[c][i] < first))
+          first = peer_cells[c][i];
+        if (first < 0) begin
+          shown = {shown, $sformatf(", c%0d none", c)};
+          continue;
+        end
+        foreach (peer_syncs[c][i]) if (peer_syncs[c][i] >= from && peer_syncs[c][i] < first) syncs++;
+        shown = {shown, $sformatf(", c%0d at +%0d after %0d sync requests", c, first - high_change[r], syncs)};
+        if (syncs == 0)
+          tb_top.h.sb.error($sformatf(
+              "count round %0d: the first credit cell of flow %0d>%0d c%0d after the return left at cycle %0d, %0d cycles after it, and no control cell to ep%0d with a sync request for c%0d came before it",
+              r, SOURCE, PEER, c, first, first - high_change[r], PEER, c));
+      end
+      $display("count round %0d: first credit cells to ep%0d after its return at %0d%s", r, PEER,
+               high_change[r], shown);
+    end
   endfunction
 
   // Phase B, one round: CTRL.ENABLE clears at a random cycle and is set again
@@ -386,6 +438,19 @@ module tb_top_flush_go_race;
     return reach.exists((longint'(dest_packets) << 32) + dest_cells);
   endfunction
 
+  // A later packet of the same flow, taken well before the cutoff, left. A packet still queued at
+  // a removal is flushed with every packet behind it, so it cannot have been.
+  function automatic bit passed_by(rsf_packet p, longint cutoff);
+    foreach (given[i]) begin
+      rsf_packet q = given[i];
+      longint key = packet_key(rsf_flow(q.src, q.dst, q.cls), q.pkt_no);
+      if (q.src != p.src || q.dst != p.dst || q.cls != p.cls || q.pkt_no <= p.pkt_no) continue;
+      if (q.accept_time != 0 && q.accept_time < cutoff - EDGE_MARGIN && sent_cells.exists(key))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // Every packet the host gave is delivered whole, or its unsent cells are in ING_FLUSH, or it
   // reached the port while the peer was removed and counts once in ING_DEST
   task automatic account(int flush_base, int dest_base);
@@ -403,12 +468,23 @@ module tb_top_flush_go_race;
     int delivered = 0;
     int unsent[COUNT_ROUNDS + 1];
     string first_unsent[COUNT_ROUNDS + 1];
+    int taken_after[COUNT_ROUNDS];
+    int delivered_after[COUNT_ROUNDS];
+    int flushed_after[COUNT_ROUNDS];
+    int lost_after[COUNT_ROUNDS];
+    string first_lost[COUNT_ROUNDS];
 
     foreach (cut[k]) begin
       cut[k] = 0;
       dropped_whole[k] = 0;
     end
     foreach (unsent[r]) unsent[r] = 0;
+    foreach (taken_after[r]) begin
+      taken_after[r] = 0;
+      delivered_after[r] = 0;
+      flushed_after[r] = 0;
+      lost_after[r] = 0;
+    end
     read_drop(RSF_DROP_ING_FLUSH, flush_now);
     read_drop(RSF_DROP_ING_DEST, dest_now);
 
@@ -420,6 +496,7 @@ module tb_top_flush_go_race;
       int sure = 0;
       int near_edge = 0;
       int round = -1;
+      int after = -1;
 
       if (p.accept_time == 0) begin
         tb_top.h.sb.error($sformatf("packet %0d of flow %0d>%0d c%0d was never taken", p.pkt_no,
@@ -435,8 +512,15 @@ module tb_top_flush_go_race;
             near_edge = 1;
         end
 
+      // Taken in the count phase after a return, clear of the edges
+      if (p.dst == PEER && !sure && !near_edge && p.accept_time < phase_b_start) begin
+        foreach (high_change[r]) if (p.accept_time > high_change[r] + EDGE_MARGIN) after = r;
+        if (after >= 0) taken_after[after]++;
+      end
+
       if (p.deliver_time != 0) begin
         delivered++;
+        if (after >= 0) delivered_after[after]++;
         if (sure)
           tb_top.h.sb.error($sformatf(
               "packet %0d of flow %0d>%0d c%0d reached the port at cycle %0d while ep%0d was removed, and was delivered",
@@ -455,6 +539,30 @@ module tb_top_flush_go_race;
                      p.src, p.dst, p.cls, cells, p.accept_time);
           edge_cells.push_back(cells);
           edge_total += cells;
+        end
+        continue;
+      end
+
+      // A packet taken after a return must arrive, unless it was still queued at the next removal
+      // or a disable took it. Its unsent cells count in ING_FLUSH either way.
+      if (after >= 0 && !at_disable.exists(key)) begin
+        bit last_round = after + 1 == low_change.size();
+        if (sent == 0) begin
+          flush_expected += cells;
+          flushed_packets++;
+        end
+        if (sent == 0 && !last_round && !passed_by(p, low_change[after + 1]))
+          flushed_after[after]++;
+        else begin
+          string what = $sformatf("packet %0d of flow %0d>%0d c%0d taken at cycle %0d, %0d of %0d cells sent",
+                                  p.pkt_no, p.src, p.dst, p.cls, p.accept_time, sent, cells);
+          string why = "";
+          if (sent == 0 && last_round) why = ", and no removal came after it";
+          else if (sent == 0) why = ", though a later packet of its flow left before the next removal";
+          if (lost_after[after] == 0) first_lost[after] = what;
+          lost_after[after]++;
+          tb_top.h.sb.error($sformatf("%s, after ep%0d came back in count round %0d, was never delivered%s",
+                                      what, PEER, after, why));
         end
         continue;
       end
@@ -519,6 +627,12 @@ module tb_top_flush_go_race;
           $sformatf("after its return in count round %0d", r - 1), first_unsent[r]));
     $display("%0d packets given, %0d delivered, %0d flushed in whole or in part, %0d refused as ING_DEST and %0d more at a count edge",
              given.size(), delivered, flushed_packets, dest_sure, edge_cells.size());
+    foreach (taken_after[r]) begin
+      string first = "";
+      if (lost_after[r] != 0) first = {", the first is ", first_lost[r]};
+      $display("count round %0d: %0d packets to ep%0d taken after its return, %0d delivered, %0d flushed at the next removal, %0d lost%s",
+               r, taken_after[r], PEER, delivered_after[r], flushed_after[r], lost_after[r], first);
+    end
     for (int k = 0; k < disable_at.size(); k++) begin
       $display("disable round %0d: nearest SOP to ep%0d %0d cycles from the disable, %0d packets cut after their first cell, %0d sent whole and lost at the peer",
                k, PEER, nearest_sop(disable_at[k]), cut[k], dropped_whole[k]);
@@ -574,7 +688,6 @@ module tb_top_flush_go_race;
     read_drop(RSF_DROP_ING_DEST, dest_base);
 
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_in[SOURCE] = 1;
-    count_phase = 1;
     checking = 1;
     feeding = 1;
     wait_resumed("start", 0);
@@ -582,7 +695,6 @@ module tb_top_flush_go_race;
     for (int round = 0; round < COUNT_ROUNDS; round++) count_round(round);
 
     // A long REFRESH keeps every peer from being counted lost while the source is disabled
-    count_phase = 0;
     tb_top.h.cfg.refresh = RSF_DEF_REFRESH;
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_REFRESH, tb_top.h.cfg.refresh);
     phase_b_start = tb_top.h.cycle;
@@ -623,6 +735,7 @@ module tb_top_flush_go_race;
              framing_errors);
     if (cells_checked == 0) tb_top.h.sb.error($sformatf("no credit cell of ep%0d was seen", SOURCE));
 
+    check_resync();
     account(flush_base, dest_base);
     read_drop_at(PEER, RSF_DROP_ROB_UNSYNCED, unsynced);
     $display("ep%0d: ROB_UNSYNCED %0d", PEER, unsynced);
