@@ -22,8 +22,10 @@ module tb_top_peer_en_hold;
   // most 2 * 17 slots of a single plane, and we add two slots for the choice and a link credit.
   localparam int START_BOUND = (2 * (MAX_CELLS + 1) + 2) * RSF_SLOT_CYCLES;
 
-  // A control cell already offered to the peer at the clear may wait seven slots behind data
-  localparam int CTRL_SLACK = 8 * RSF_SLOT_CYCLES;
+  // A control cell picked for the peer just before the clear reads its lanes from both tables,
+  // is offered, and may then give way to data for up to eight slots of its plane. One more slot
+  // covers the read and the wait for the plane's slot.
+  localparam int CTRL_SLACK = 9 * RSF_SLOT_CYCLES;
 
   localparam int WARM_MIN = 3_000;
   localparam int WARM_MAX = 6_000;
