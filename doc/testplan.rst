@@ -248,6 +248,31 @@ came in between.
        others that never left or were cut, each packet within 40 cycles of
        a count change going to one counter or the other.
      - ``top_flush_go_race``
+   * - Four endpoints, eight rounds, each with a random source and
+       destination, ``REFRESH`` of 320 to 2,048 at each of the two (the other
+       endpoints take the smaller) and packets of 64 to 512 bytes in all four
+       classes at every host port, two in three of the source's for the
+       destination and half of the destination's for the source. In each
+       round, chosen at random, the destination clears its ``PEER_EN`` bit for
+       the source for more than six of the source's refresh ticks, or its
+       ``EP_COUNT`` drops to the source's number for one superframe, or both
+       ends clear each other's bit at different times for 2 to 9 ticks of the
+       other end. As soon as an end serves its peer again, its host gives one
+       single-cell packet per class for that peer, which a flow still holding
+       old credit would send at once. We find the stretches in which an end
+       may count the other lost from the control cells at its receive pins. A
+       packet that reached the port while its destination was not served
+       counts in ``ING_DEST``, one that reached it during a sure loss or was
+       queued when a loss or removal began counts its cells in ``ING_FLUSH``,
+       and one within 64 cycles of an edge may go to either.
+       ``RX_SRC_DISABLED`` counts the cells that reached the pins from a peer
+       that was not served. At most two packets start toward a peer after it
+       stops being served, and none whose first cell leaves after both ends
+       serve each other again is lost. Each packet taken after both ends also
+       hear each other again is delivered in order, within 40,000 cycles and
+       before the next round, as is every packet between other endpoints, and
+       ``ROB_UNSYNCED`` stays at zero.
+     - ``top_peer_en_far``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16

@@ -78,6 +78,7 @@ module tb_top;
   tb_top_loss_go_flush u_top_loss_go_flush ();
   tb_top_flush_go_race u_top_flush_go_race ();
   tb_top_tv_period u_top_tv_period ();
+  tb_top_peer_en_far u_top_peer_en_far ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -155,6 +156,7 @@ module tb_top;
     known |= (chosen == "top_loss_go_flush");
     known |= (chosen == "top_flush_go_race");
     known |= (chosen == "top_tv_period");
+    known |= (chosen == "top_peer_en_far");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
