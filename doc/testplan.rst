@@ -267,11 +267,12 @@ came in between.
        and one within 64 cycles of an edge may go to either.
        ``RX_SRC_DISABLED`` counts the cells that reached the pins from a peer
        that was not served. At most two packets start toward a peer after it
-       stops being served, and none whose first cell leaves after both ends
-       serve each other again is lost. Each packet taken after both ends also
-       hear each other again is delivered in order, within 40,000 cycles and
-       before the next round, as is every packet between other endpoints, and
-       ``ROB_UNSYNCED`` stays at zero.
+       stops being served. A packet whose first cell leaves after its source
+       serves the destination again, or after both serve each other again, is
+       lost only when the destination refused one of its cells. Each packet
+       taken after both ends also hear each other again is delivered in order,
+       within 40,000 cycles and before the next round, as is every packet
+       between other endpoints, and ``ROB_UNSYNCED`` stays at zero.
      - ``top_peer_en_far``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and

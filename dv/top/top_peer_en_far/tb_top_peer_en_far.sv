@@ -644,9 +644,10 @@ module tb_top_peer_en_far;
   // Each packet that was never delivered is explained by the stretches. One that reached the port
   // while its destination was not served is ING_DEST, one that reached it while the destination
   // was surely lost is flushed, and one queued when a loss or a removal began is flushed too.
-  // Packets near an edge may go to either counter. A packet that left whole may only be lost at
-  // the destination when it started before both ends served each other again and left or
-  // arrived after the round began.
+  // Packets near an edge may go to either counter. A packet that left whole may be lost at its
+  // destination when the destination refused one of its cells, or when it started before the
+  // source served the destination again (before both served each other again, for a source that
+  // never stopped) and left or arrived after the round began.
   task automatic account(int dest_base[TB_NUM_EP], int flush_base[TB_NUM_EP]);
     int dest_sure[TB_NUM_EP];
     int flush_sure[TB_NUM_EP];
@@ -709,12 +710,21 @@ module tb_top_peer_en_far;
       end
       if (sent == cells) begin
         bit excused = 0;
-        foreach (round_src[r])
-        if (in_pair(p.src, p.dst, round_src[r], round_dst[r]) &&
-            first_start[key] <= round_back[r] + SEND_SLACK &&
-            (last_start[key] >= round_start[r] - FLIGHT ||
-             (arrived_last.exists(key) && arrived_last[key] >= round_start[r] - FLIGHT)))
+        foreach (off_ep[k])
+        if (off_ep[k] == p.dst && off_peer[k] == p.src && arrived_first.exists(key) &&
+            arrived_last[key] >= off_from[k] - EDGE && arrived_first[key] <= off_to[k] + EDGE)
           excused = 1;
+        foreach (round_src[r])
+        if (in_pair(p.src, p.dst, round_src[r], round_dst[r])) begin
+          longint back = round_back[r];
+          foreach (off_ep[k])
+          if (off_round[k] == r && off_ep[k] == p.src && off_peer[k] == p.dst && off_to[k] < back)
+            back = off_to[k];
+          if (first_start[key] <= back + SEND_SLACK &&
+              (last_start[key] >= round_start[r] - FLIGHT ||
+               (arrived_last.exists(key) && arrived_last[key] >= round_start[r] - FLIGHT)))
+            excused = 1;
+        end
         if (excused) lost_whole[p.src]++;
         else begin
           unexplained++;
