@@ -110,14 +110,14 @@ run on this release's RTL:
 | The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle), and 100 of 100 FSM state bits | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
-| Credit protocol model with destination peer loss | no error within 5 minutes | no error, 3,046,416 states in 206 s, on the previous release. Not run again. The model has no planes, stamps or masks, so this release's loss rule changes are outside it | `make model` |
+| Credit protocol model with peer loss at either end and a source that stops serving its peer | no error within 5 minutes | no error, 4,566,100 states in 288 s on a loaded machine (324 s and 643 s in two runs under heavier load). The model has no planes, stamps or masks, so the loss rule of the resequencer is outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,162 of 2,187), 85.4% of branches (65,560 of 76,812, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | every row killed, at most two waived with a reason | 43 of 44 killed, M030 survives and is waived | `make mutants` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,830 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
-| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,153 cells and 58,040 flip-flops. rsf_crd 111,734, rsf_spr 44,174, rsf_rob 41,993, rsf_ing 37,883, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
-| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -14.4 ns (367,107 cells after repair, total negative slack -29,524 ns), worst in rsf_crd. Per unit: rsf_crd -14.4, rsf_rob -14.4, rsf_ing -13.3, rsf_csr -9.6, rsf_rsm -8.4, rsf_spr -5.8, rsf_sm -5.8, rsf_cal +1.1 ns | `make synth` |
+| Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,846 cells and 58,073 flip-flops. rsf_crd 112,248, rsf_spr 44,271, rsf_rob 41,993, rsf_ing 37,965, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -19.0 ns (368,097 cells after repair, total negative slack -29,092 ns), worst in rsf_rob. Per unit: rsf_rob -19.0, rsf_crd -13.9, rsf_ing -11.1, rsf_csr -9.9, rsf_rsm -6.8, rsf_sm -6.3, rsf_spr -4.0, rsf_cal +1.6 ns | `make synth` |
 
 ## Known issues
 
@@ -127,23 +127,24 @@ there without failing it.
 
 - The size and timing budget is missed, after two attempts that are
   described in the history of this list. `make synth` on this release's
-  RTL gives 280,153 cells and 58,040 flip-flops before repair, against
-  150,000 and 20,000. rsf_crd has 111,734 cells (25,578 flip-flops),
+  RTL gives 280,846 cells and 58,073 flip-flops before repair, against
+  150,000 and 20,000. rsf_crd has 112,248 cells (25,611 flip-flops),
   because the source and destination tables hold one word of four flows
   per peer. Their 16-word tables fall below the RAM wrapper's size for a
   macro, so they are flip-flops, and each compute stage has four copies of
   the flow rules. The table split that "Accesses per cycle" in
   `doc/architecture.rst` names, or macros for these tables, would win most
-  of that back. rsf_crd, rsf_spr (44,174) and rsf_rob (41,993) are over
-  the unit limit of 40,000, then rsf_ing 37,883, rsf_rsm 30,250, rsf_csr
+  of that back. rsf_crd, rsf_spr (44,271) and rsf_rob (41,993) are over
+  the unit limit of 40,000, then rsf_ing 37,965, rsf_rsm 30,250, rsf_csr
   10,448, rsf_cal 3,254 and rsf_sm 412. After repair the worst setup slack
-  is -14.4 ns (367,107 cells, total negative slack -29,524 ns), worst at
-  the parity register of the grant lane push of the destination table
-  (`u_crd/u_dst/u_out`), then a pipeline stage of the resequencer
-  (-14.4 ns), the update register of the VOQ table in rsf_ing (-13.3 ns),
-  a drop counter of rsf_csr (-9.6 ns), a window state register of rsf_rsm
-  (-8.4 ns), rsf_spr (-5.8 ns) and rsf_sm (-5.8 ns), while rsf_cal meets
-  timing (+1.1 ns).
+  is -19.0 ns (368,097 cells, total negative slack -29,092 ns), worst at
+  the address of a window state RAM in the read stage of the resequencer
+  (`u_rob/u_pipe/u_read`), then the parity register of a stage of the
+  destination table in rsf_crd (-13.9 ns), the update register of the VOQ
+  table in rsf_ing (-11.1 ns), a drop counter of rsf_csr (-9.9 ns), a
+  window state register of rsf_rsm (-6.8 ns), rsf_sm (-6.3 ns) and rsf_spr
+  (-4.0 ns), while rsf_cal meets timing (+1.6 ns). rsf_rob's RTL is the
+  same as in the previous run, which read -14.4 ns there.
   Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
   that unit slack moves by about 3 ns between runs from placement alone.
   `make pnr` has not been run.
@@ -398,7 +399,10 @@ there without failing it.
   and the protocol model does not cover them.
 - The protocol model leaves out the grant scheduler's DRR, pacing and
   reserve, several windows and reassembly. It advances an idle unsynced
-  flow's epoch on an announcement or a peer loss, which the RTL does not.
+  flow's epoch on an announcement, which the RTL does not. It keeps no
+  packets, so it cannot show that the unsync of the flows toward a peer we
+  stop serving keeps packets from being lost, and it passes without that
+  unsync too.
 - Formal proofs cover the primitives and the resequencer's free map. The
   ingress free list and link lists, buffer ownership across rsf_rob, window
   acceptance and `rsf_tsadd_chk` are not proved, because their RAMs are fixed
@@ -414,20 +418,23 @@ there without failing it.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
-- A destination taken out by `EP_COUNT` for one superframe and then put
-  back loses packets (`top_flush_go_race`, seeds 196, 1 and 2). While it
-  is out, its control cells are refused and it hears nothing from the
-  source, so it can count the source lost and unsync its windows. After
-  the return the source sends at once, with no sync request, and the
-  destination drops the cells as `ROB_UNSYNCED`, 5 to 33 packets per
-  round. The specification does not say whether a destination removed by
-  `EP_COUNT` counts as lost at the source, so this is a gap in Peer loss
-  as much as in the design. Not traced. The same test also sees
-  `ING_FLUSH` grow by a few cells less over its disables than the unsent
-  cells of the packets that never left (47 against 55 at seed 1), which
-  may be the testbench's own accounting. No cell left without its SOP cell
-  and `a_flushing_not_busy` never fired in that test, before or after the
-  refusal of a go for a head whose flush has begun.
+- `top_flush_go_race` fails at its seed on the counters of its count
+  phase. Over its disables `ING_FLUSH` grows by fewer cells than the
+  packets that never left or were cut still hold (35 against 47 at seed
+  196), so no split of the packets at the count edges explains
+  `ING_FLUSH` and `ING_DEST`. Seeds 1 and 2 pass. This may be the
+  testbench's own accounting. Not traced. Every packet given for the
+  destination after its return is delivered, and each of its classes sends
+  a sync request before its first credit cell.
+- A source that restarts while a peer's `PEER_EN` bit is clear ends its
+  quiet period without announcing the restart to that peer. Once the bit
+  is set again, the peer judges our new control sequence against our
+  previous life's, and may drop our control cells as stale until our
+  sequence passes its newest. Found by reading the protocol model's quiet
+  period, not by a test.
+- A scheduled packet leaves in its calendar slots while its destination's
+  `PEER_EN` bit is clear, as the specification now says. Read in the RTL,
+  not tested.
 - `top_mask_slow_plane` fails at its seed on the final build because its
   last round (32-cell packets) finds no credit cell toward ep0 inside the
   slow plane at the removal boundary, so the round cannot judge a loss.
