@@ -185,6 +185,7 @@ module tb_ing_go_flush_race;
   assign crd_clear = !crd_run;
 
   string  phase;
+  string  test_name;
   int     errors = 0;
   longint cycle = 0;
   int     flushed = 0;
@@ -460,6 +461,70 @@ module tb_ing_go_flush_race;
     serve_new(Voq, 1);
   endtask
 
+  // ENABLE clears in the cycle of the first pop of the started head of VOQ
+  // 14, while the last packet of the port waits to be appended to the same
+  // VOQ. The pop holds the append off by one cycle, so the pop's write and
+  // the append take the next two cycles of the queue pipeline. The rest of
+  // the head is flushed, and the packet behind it stays and is sent after
+  // the next enable.
+  task automatic disable_pop_append();
+    localparam int Peer = 3;
+    localparam int Voq = 14;
+    int epoch, next, len, base;
+    bit sync, ok;
+    grant(Peer, 0, LIMIT);
+    send_packet(Peer, 2, 128);
+    wait_elig(Voq);
+    ask_go(Voq, ok, len);
+    if (!ok || len != 2) fail($sformatf("VOQ %0d head: go ok %0b length %0d", Voq, ok, len));
+    base = flushed;
+
+    // four beats of a one-cell packet, appended two cycles after its last
+    for (int beat = 0; beat < 4; beat++) begin
+      @(negedge clk);
+      s_axis_tvalid = 1;
+      s_axis_tdest  = 4'(Peer);
+      s_axis_tuser  = 2'd2;
+      s_axis_tlast  = beat == 3;
+      s_axis_tkeep  = 16'hFFFF;
+      s_axis_tdata  = {4{$urandom}};
+      #1;
+      if (!s_axis_tready) fail("host port not ready for the packet behind the head");
+    end
+    @(negedge clk);
+    s_axis_tvalid = 0;
+    s_axis_tlast  = 0;
+    @(negedge clk);
+    csr_enable    = 0;
+    spr_pop_valid = 1;
+    spr_pop_voq   = 6'(Voq);
+    spr_pop_tag   = 2'd0;
+    #1;
+    if (!(dut.ent_valid && dut.ent_last && dut.ent_voq == 6'(Voq)))
+      fail("the packet behind the head is not waiting for its append at the pop");
+    @(negedge clk);
+    spr_pop_valid = 0;
+
+    // the fourth cycle with ENABLE low
+    repeat (2) @(negedge clk);
+    #1;
+    if (dut.u_voq.busy != '0) fail($sformatf("heads still started after a disable: %h", dut.u_voq.busy));
+    repeat (30) @(negedge clk);
+    csr_enable = 1;
+    repeat (100) @(negedge clk);
+    $display("disable at a pop: %0d cells flushed", flushed - base);
+    if (flushed - base != 1)
+      fail($sformatf("%0d cells flushed at the disable, expected the head's one unsent cell", flushed - base));
+    if (!ing_voq_nonempty[Voq]) fail($sformatf("VOQ %0d lost the packet behind its head", Voq));
+
+    read_lane(Voq, epoch, next, sync);
+    grant(Peer, epoch, seq_limit(next));
+    wait_elig(Voq);
+    ask_go(Voq, ok, len);
+    if (!ok || len != 1) fail($sformatf("VOQ %0d packet behind: go ok %0b length %0d", Voq, ok, len));
+    else pop_packet(Voq, len);
+  endtask
+
   function automatic int seq_limit(int next);
     return (next + LIMIT) % 4096;
   endfunction
@@ -490,11 +555,14 @@ module tb_ing_go_flush_race;
     rst_n = 1;
     repeat (2100) @(negedge clk);
 
-    // +phase= runs one case alone
+    // +phase= runs one case alone, and a test of its own picks its case
     if (!$value$plusargs("phase=%s", phase)) phase = "all";
+    if ($value$plusargs("test=%s", test_name) && test_name == "ing_disable_pop_append")
+      phase = "pop_append";
     if (phase == "all" || phase == "loss") peer_loss();
     if (phase == "all" || phase == "count") count_change();
     if (phase == "all" || phase == "disable") disable_charge();
+    if (phase == "pop_append") disable_pop_append();
 
     repeat (50) @(negedge clk);
     if (ing_voq_nonempty != '0) fail("VOQs not empty at the end");
