@@ -467,6 +467,13 @@ came in between.
        its bit of ``crd_voq_flush_wait`` is set or the update of its first
        flush step still sits in rsf_ing's update register.
      - ``ing_go_flush_race``
+   * - The same bench. A 2-cell head of VOQ 14 is started by a go, and a
+       single-cell packet to the same VOQ completes so that its append waits
+       behind the head's SOP pop, which comes in the first cycle of a
+       disable. Four cycles into the disable no head is busy, exactly the
+       head's unsent cell is flushed, and the packet behind leaves whole
+       after the enable.
+     - ``ing_disable_pop_append``
    * - With 2,046 cells queued, a credit packet whose last cell the buffer
        refuses is followed by a 64-byte scheduled packet, which must be
        taken within 16 cycles.

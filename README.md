@@ -426,6 +426,16 @@ there without failing it.
   testbench's own accounting. Not traced. Every packet given for the
   destination after its return is delivered, and each of its classes sends
   a sync request before its first credit cell.
+- A disable can leave a VOQ head started for longer than the four cycles
+  that `a_disable_drops_busy` allows (`ing_disable_pop_append`, listed).
+  rsf_ing_voq turns a busy head into a flushing one only in a cycle with
+  no pop or write of that VOQ in its pipeline. When the head's last pop
+  comes in the first cycle of the disable and an append to the same VOQ,
+  held off by that pop, follows in the next, the queue is written in each
+  of the first three cycles. `top_flush_go_race` reached it once, at seed
+  196 on a build of this RTL with an earlier version of that test. The
+  likely mend is to let an append not hold the drop off, since an append
+  touches neither the head nor its state. Not mended.
 - A source that restarts while a peer's `PEER_EN` bit is clear ends its
   quiet period without announcing the restart to that peer. Once the bit
   is set again, the peer judges our new control sequence against our
