@@ -258,6 +258,24 @@ module rsf_tb_harness;
     if (slverr) sb.error($sformatf("ep%0d: read of %04x got pslverr", ep, addr));
   endtask
 
+  // A write through the port's request queue, returning the cycle its access ended
+  task automatic write_reg_at(int ep, bit [15:0] addr, bit [31:0] data, output longint at);
+    rsf_apb_req req = new;
+    req.write = 1;
+    req.addr  = addr;
+    req.wdata = data;
+    apb[ep].queue.push_back(req);
+    while (!req.done) wait_cycles(1);
+    if (req.slverr) sb.error($sformatf("ep%0d: write of %08x to %04x got pslverr", ep, data, addr));
+    at = req.end_time;
+  endtask
+
+  task automatic read_drop(int ep, int reason, output int value);
+    bit [31:0] word;
+    read_reg(ep, RSF_REG_DROP_BASE + 16'(4 * reason), word);
+    value = word;
+  endtask
+
   task automatic read_fault_status(int ep, output bit [63:0] status);
     bit [31:0] low;
     bit [31:0] high;

@@ -229,16 +229,6 @@ module tb_top_flush_go_race;
                                   sops_since(from), PEER, RESUME_LIMIT));
   endtask
 
-  task automatic read_drop_at(int ep, int reason, output int value);
-    bit [31:0] raw;
-    tb_top.h.read_reg(ep, RSF_REG_DROP_BASE + 16'(4 * reason), raw);
-    value = raw;
-  endtask
-
-  task automatic read_drop(int reason, output int value);
-    read_drop_at(SOURCE, reason, value);
-  endtask
-
   // The source's flows as after a reset, with its counters kept, as in the other disable tests
   function automatic void forget_source(bit mark);
     for (int peer = 0; peer < TB_NUM_EP; peer++) begin
@@ -271,17 +261,6 @@ module tb_top_flush_go_race;
       end
     end
   endfunction
-
-  task automatic write_ctrl(bit [31:0] value, output longint access);
-    rsf_apb_req req = new;
-    req.write = 1;
-    req.addr  = RSF_REG_CTRL;
-    req.wdata = value;
-    tb_top.h.apb[SOURCE].queue.push_back(req);
-    while (!req.done) tb_top.h.wait_cycles(1);
-    if (req.slverr) tb_top.h.sb.error($sformatf("ep%0d: write of CTRL got pslverr", SOURCE));
-    access = req.end_time;
-  endtask
 
   // EP_COUNT at the source alone. The model refuses the peer's control cells from the cycle the
   // active count changes, and forgets the limits it held for the peer's flows around the return.
@@ -393,7 +372,7 @@ module tb_top_flush_go_race;
     bit [31:0] status;
 
     tb_top.h.wait_cycles($urandom_range(2_000));
-    write_ctrl(1 << RSF_CTRL_FAIL_SILENT, cleared);
+    tb_top.h.write_reg_at(SOURCE, RSF_REG_CTRL, 1 << RSF_CTRL_FAIL_SILENT, cleared);
     off_from = cleared + DISABLE_SLACK;
     off_until = -1;
     cut_after = off_from;
@@ -407,7 +386,7 @@ module tb_top_flush_go_race;
     tb_top.h.wait_cycles(off_cycles);
     forget_source(0);
     off_until = tb_top.h.cycle;
-    write_ctrl((1 << RSF_CTRL_ENABLE) | (1 << RSF_CTRL_FAIL_SILENT), set_again);
+    tb_top.h.write_reg_at(SOURCE, RSF_REG_CTRL, (1 << RSF_CTRL_ENABLE) | (1 << RSF_CTRL_FAIL_SILENT), set_again);
     enable_at.push_back(set_again);
     forget_source(0);
     $display("disable round %0d: ENABLE cleared at cycle %0d and set again at %0d", round, cleared,
@@ -485,8 +464,8 @@ module tb_top_flush_go_race;
       flushed_after[r] = 0;
       lost_after[r] = 0;
     end
-    read_drop(RSF_DROP_ING_FLUSH, flush_now);
-    read_drop(RSF_DROP_ING_DEST, dest_now);
+    tb_top.h.read_drop(SOURCE, RSF_DROP_ING_FLUSH, flush_now);
+    tb_top.h.read_drop(SOURCE, RSF_DROP_ING_DEST, dest_now);
 
     foreach (given[i]) begin
       rsf_packet p = given[i];
@@ -684,8 +663,8 @@ module tb_top_flush_go_race;
     tb_top.h.model.free_mask[SOURCE][RSF_DROP_ING_FLUSH] = 1;
     tb_top.h.model.free_mask[SOURCE][RSF_DROP_ING_DEST] = 1;
     tb_top.h.model.free_mask[SOURCE][RSF_DROP_RX_SRC_DISABLED] = 1;
-    read_drop(RSF_DROP_ING_FLUSH, flush_base);
-    read_drop(RSF_DROP_ING_DEST, dest_base);
+    tb_top.h.read_drop(SOURCE, RSF_DROP_ING_FLUSH, flush_base);
+    tb_top.h.read_drop(SOURCE, RSF_DROP_ING_DEST, dest_base);
 
     for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_in[SOURCE] = 1;
     checking = 1;
@@ -698,8 +677,8 @@ module tb_top_flush_go_race;
     tb_top.h.cfg.refresh = RSF_DEF_REFRESH;
     for (int e = 0; e < TB_NUM_EP; e++) tb_top.h.write_reg(e, RSF_REG_REFRESH, tb_top.h.cfg.refresh);
     phase_b_start = tb_top.h.cycle;
-    read_drop(RSF_DROP_ING_FLUSH, flush_at_b);
-    read_drop(RSF_DROP_ING_DEST, dest_at_b);
+    tb_top.h.read_drop(SOURCE, RSF_DROP_ING_FLUSH, flush_at_b);
+    tb_top.h.read_drop(SOURCE, RSF_DROP_ING_DEST, dest_at_b);
     for (int round = 0; round < DISABLE_ROUNDS; round++) disable_round(round);
 
     // Packets given to every flow after the last round must all arrive, and they push out every
@@ -737,7 +716,7 @@ module tb_top_flush_go_race;
 
     check_resync();
     account(flush_base, dest_base);
-    read_drop_at(PEER, RSF_DROP_ROB_UNSYNCED, unsynced);
+    tb_top.h.read_drop(PEER, RSF_DROP_ROB_UNSYNCED, unsynced);
     $display("ep%0d: ROB_UNSYNCED %0d", PEER, unsynced);
     tb_top.h.final_checks(1, 0);
     tb_top.h.finish("top_flush_go_race");

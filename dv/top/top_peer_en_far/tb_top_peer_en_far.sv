@@ -214,24 +214,6 @@ module tb_top_peer_en_far;
     join_none
   end
 
-  task automatic write_timed(int ep, bit [15:0] addr, bit [31:0] value, output longint at);
-    rsf_apb_req req = new;
-    req.write = 1;
-    req.addr  = addr;
-    req.wdata = value;
-    tb_top.h.apb[ep].queue.push_back(req);
-    while (!req.done) tb_top.h.wait_cycles(1);
-    if (req.slverr)
-      tb_top.h.sb.error($sformatf("ep%0d: write of %08x to %04x got pslverr", ep, value, addr));
-    at = req.end_time;
-  endtask
-
-  task automatic read_drop(int ep, int reason, output int value);
-    bit [31:0] raw;
-    tb_top.h.read_reg(ep, RSF_REG_DROP_BASE + 16'(4 * reason), raw);
-    value = raw;
-  endtask
-
   function automatic void add_off(int ep, int peer, longint from, longint to, bit removed, int r);
     string how = "PEER_EN";
     if (removed) how = "EP_COUNT";
@@ -281,9 +263,9 @@ module tb_top_peer_en_far;
     longint from;
     longint to;
     int hold = LOSS_TICKS * (refresh_at(r, src) - TICK_OFFSET) + $urandom_range(4_000, 300);
-    write_timed(dst, RSF_REG_PEER_EN, ALL_PEERS & ~(32'h1 << src), from);
+    tb_top.h.write_reg_at(dst, RSF_REG_PEER_EN, ALL_PEERS & ~(32'h1 << src), from);
     tb_top.h.wait_cycles(hold);
-    write_timed(dst, RSF_REG_PEER_EN, ALL_PEERS, to);
+    tb_top.h.write_reg_at(dst, RSF_REG_PEER_EN, ALL_PEERS, to);
     probe(dst, src);
     add_off(dst, src, from, to, 0, r);
   endtask
@@ -343,10 +325,10 @@ module tb_top_peer_en_far;
       tb_top.h.wait_cycles(1);
       for (int k = 0; k < 2; k++)
       if (!is_off[k] && tb_top.h.cycle >= due_off[k]) begin
-        write_timed(ep[k], RSF_REG_PEER_EN, ALL_PEERS & ~(32'h1 << peer[k]), from[k]);
+        tb_top.h.write_reg_at(ep[k], RSF_REG_PEER_EN, ALL_PEERS & ~(32'h1 << peer[k]), from[k]);
         is_off[k] = 1;
       end else if (is_off[k] && !is_done[k] && tb_top.h.cycle >= due_on[k]) begin
-        write_timed(ep[k], RSF_REG_PEER_EN, ALL_PEERS, to[k]);
+        tb_top.h.write_reg_at(ep[k], RSF_REG_PEER_EN, ALL_PEERS, to[k]);
         probe(ep[k], peer[k]);
         is_done[k] = 1;
       end
@@ -456,8 +438,8 @@ module tb_top_peer_en_far;
     // for a sync and waits for its grant before the next credit cell, whether or not the peer
     // counted this end lost meanwhile.
     foreach (reasons[i]) begin
-      read_drop(src, reasons[i], start_counts[0][i]);
-      read_drop(dst, reasons[i], start_counts[1][i]);
+      tb_top.h.read_drop(src, reasons[i], start_counts[0][i]);
+      tb_top.h.read_drop(dst, reasons[i], start_counts[1][i]);
     end
     foreach (round_src[k])
     for (int side = 0; side < 2; side++) begin
@@ -498,8 +480,8 @@ module tb_top_peer_en_far;
     logging = 0;
 
     foreach (reasons[i]) begin
-      read_drop(src, reasons[i], end_counts[0][i]);
-      read_drop(dst, reasons[i], end_counts[1][i]);
+      tb_top.h.read_drop(src, reasons[i], end_counts[0][i]);
+      tb_top.h.read_drop(dst, reasons[i], end_counts[1][i]);
     end
     for (int side = 0; side < 2; side++)
       $display("round %0d: ep%0d ROB_UNSYNCED +%0d, RX_SRC_DISABLED +%0d, ING_FLUSH +%0d, ING_DEST +%0d",
@@ -632,7 +614,7 @@ module tb_top_peer_en_far;
     end
     for (int e = 0; e < TB_NUM_EP; e++) begin
       int now;
-      read_drop(e, RSF_DROP_RX_SRC_DISABLED, now);
+      tb_top.h.read_drop(e, RSF_DROP_RX_SRC_DISABLED, now);
       $display("ep%0d: RX_SRC_DISABLED grew by %0d, cells from peers it did not serve %0d to %0d", e,
                now - base[e], low[e], high[e]);
       if (now - base[e] < low[e] || now - base[e] > high[e])
@@ -753,8 +735,8 @@ module tb_top_peer_en_far;
       int flush_now;
       int total = 0;
       bit reach[longint];
-      read_drop(e, RSF_DROP_ING_DEST, dest_now);
-      read_drop(e, RSF_DROP_ING_FLUSH, flush_now);
+      tb_top.h.read_drop(e, RSF_DROP_ING_DEST, dest_now);
+      tb_top.h.read_drop(e, RSF_DROP_ING_FLUSH, flush_now);
 
       // Every packet at an edge went to exactly one of the two counters
       reach[0] = 1;
@@ -790,9 +772,9 @@ module tb_top_peer_en_far;
     tb_top.h.cfg.watchdog_cycles = 1_500_000;
     tb_top.h.bring_up();
     for (int e = 0; e < TB_NUM_EP; e++) begin
-      read_drop(e, RSF_DROP_ING_DEST, dest_base[e]);
-      read_drop(e, RSF_DROP_ING_FLUSH, flush_base[e]);
-      read_drop(e, RSF_DROP_RX_SRC_DISABLED, refused_base[e]);
+      tb_top.h.read_drop(e, RSF_DROP_ING_DEST, dest_base[e]);
+      tb_top.h.read_drop(e, RSF_DROP_ING_FLUSH, flush_base[e]);
+      tb_top.h.read_drop(e, RSF_DROP_RX_SRC_DISABLED, refused_base[e]);
       for (int p = 0; p < TB_NUM_PLANES; p++) tb_top.h.plane[p].log_in[e] = 1;
     end
     collecting = 1;
@@ -822,7 +804,7 @@ module tb_top_peer_en_far;
     check_refused(refused_base);
     account(dest_base, flush_base);
     for (int e = 0; e < TB_NUM_EP; e++) begin
-      read_drop(e, RSF_DROP_ROB_UNSYNCED, unsynced);
+      tb_top.h.read_drop(e, RSF_DROP_ROB_UNSYNCED, unsynced);
       $display("ep%0d: ROB_UNSYNCED %0d", e, unsynced);
     end
     tb_top.h.final_checks(1, 0);

@@ -168,23 +168,6 @@ module tb_top_peer_en_hold;
     end
   endfunction
 
-  task automatic read_drop(int ep, int reason, output int value);
-    bit [31:0] raw;
-    tb_top.h.read_reg(ep, RSF_REG_DROP_BASE + 16'(4 * reason), raw);
-    value = raw;
-  endtask
-
-  task automatic write_peer_en(bit [31:0] value, output longint access);
-    rsf_apb_req req = new;
-    req.write = 1;
-    req.addr  = RSF_REG_PEER_EN;
-    req.wdata = value;
-    tb_top.h.apb[source].queue.push_back(req);
-    while (!req.done) tb_top.h.wait_cycles(1);
-    if (req.slverr) tb_top.h.sb.error($sformatf("ep%0d: write of PEER_EN got pslverr", source));
-    access = req.end_time;
-  endtask
-
   // No packet for the destination is on the port when the bit changes, so the ingress check of
   // every packet has one answer
   task automatic clear_port();
@@ -352,10 +335,10 @@ module tb_top_peer_en_hold;
     tb_top.h.model.free_mask[source][RSF_DROP_RX_SRC_DISABLED] = 1;
     tb_top.h.model.free_mask[source][RSF_DROP_CTL_STALE] = 1;
 
-    read_drop(source, RSF_DROP_ING_DEST, dest_base);
-    read_drop(source, RSF_DROP_ING_FLUSH, flush_base);
-    read_drop(source, RSF_DROP_RX_SRC_DISABLED, disabled_base);
-    read_drop(dest, RSF_DROP_ROB_UNSYNCED, unsynced_base);
+    tb_top.h.read_drop(source, RSF_DROP_ING_DEST, dest_base);
+    tb_top.h.read_drop(source, RSF_DROP_ING_FLUSH, flush_base);
+    tb_top.h.read_drop(source, RSF_DROP_RX_SRC_DISABLED, disabled_base);
+    tb_top.h.read_drop(dest, RSF_DROP_ROB_UNSYNCED, unsynced_base);
     tb_top.h.read_reg(dest, RSF_REG_RESYNC_CNT, resync_base);
 
     forget_round();
@@ -368,7 +351,7 @@ module tb_top_peer_en_hold;
 
     // Clear
     clear_port();
-    write_peer_en(ALL_PEERS & ~(32'h1 << dest), clear_at);
+    tb_top.h.write_reg_at(source, RSF_REG_PEER_EN, ALL_PEERS & ~(32'h1 << dest), clear_at);
     tb_top.h.model.ing_peer_en[source][dest] = 0;
     for (int c = 0; c < RSF_NUM_CLASSES; c++)
     foreach (tb_top.h.model.pending[rsf_flow(source, dest, c)][i])
@@ -391,7 +374,7 @@ module tb_top_peer_en_hold;
     // Set again
     clear_port();
     tb_top.h.model.src_refused[source][dest] = 0;
-    write_peer_en(ALL_PEERS, set_at);
+    tb_top.h.write_reg_at(source, RSF_REG_PEER_EN, ALL_PEERS, set_at);
     tb_top.h.model.ing_peer_en[source][dest] = 1;
     cleared = 0;
     reopened = 1;
@@ -413,10 +396,10 @@ module tb_top_peer_en_hold;
     check_kept(round, $sformatf("queued for ep%0d at the clear", dest), queued_at_clear);
     check_kept(round, $sformatf("given for ep%0d after the set", dest), after_set);
 
-    read_drop(source, RSF_DROP_ING_DEST, dest_now);
-    read_drop(source, RSF_DROP_ING_FLUSH, flush_now);
-    read_drop(source, RSF_DROP_RX_SRC_DISABLED, disabled_now);
-    read_drop(dest, RSF_DROP_ROB_UNSYNCED, unsynced_now);
+    tb_top.h.read_drop(source, RSF_DROP_ING_DEST, dest_now);
+    tb_top.h.read_drop(source, RSF_DROP_ING_FLUSH, flush_now);
+    tb_top.h.read_drop(source, RSF_DROP_RX_SRC_DISABLED, disabled_now);
+    tb_top.h.read_drop(dest, RSF_DROP_ROB_UNSYNCED, unsynced_now);
     tb_top.h.read_reg(dest, RSF_REG_RESYNC_CNT, resync_now);
     $display("round %0d: ep%0d ING_DEST +%0d for %0d refused packets, ING_FLUSH +%0d, RX_SRC_DISABLED +%0d; ep%0d ROB_UNSYNCED +%0d, RESYNC_CNT +%0d",
              round, source, dest_now - dest_base, refused.size(), flush_now - flush_base,

@@ -158,12 +158,6 @@ module tb_top_restart_old_stamps;
     return distance != 0 && distance < STAMP_MOD / 2;
   endfunction
 
-  task automatic read_drop(int ep, int reason, output int value);
-    bit [31:0] word;
-    tb_top.h.read_reg(ep, RSF_REG_DROP_BASE + 16'(4 * reason), word);
-    value = word;
-  endtask
-
   task automatic plane_state(int ep, output bit [3:0] up);
     bit [31:0] status;
     tb_top.h.read_reg(ep, RSF_REG_STATUS, status);
@@ -248,8 +242,8 @@ module tb_top_restart_old_stamps;
     if (!old_valid || early_cells != 0)
       tb_top.h.sb.error($sformatf("round %0d: ep%0d has %0d cells on plane %0d since its reset, and %s stamp before it",
                                   round, DEST, early_cells, PLANE, old_valid ? "a" : "no"));
-    read_drop(DEST, RSF_DROP_ROB_WINDOW, window_base);
-    read_drop(DEST, RSF_DROP_RSM_GAP, gap_base);
+    tb_top.h.read_drop(DEST, RSF_DROP_ROB_WINDOW, window_base);
+    tb_top.h.read_drop(DEST, RSF_DROP_RSM_GAP, gap_base);
     tb_top.h.plane[PLANE].lat_min = SLOW_MIN;
     tb_top.h.plane[PLANE].lat_max = SLOW_MAX;
     wide_at = -1;
@@ -285,8 +279,8 @@ module tb_top_restart_old_stamps;
     loading = 0;
     drain();
     returned = 0;
-    read_drop(DEST, RSF_DROP_ROB_WINDOW, window_end);
-    read_drop(DEST, RSF_DROP_RSM_GAP, gap_end);
+    tb_top.h.read_drop(DEST, RSF_DROP_ROB_WINDOW, window_end);
+    tb_top.h.read_drop(DEST, RSF_DROP_RSM_GAP, gap_end);
     foreach (queued[i]) begin
       rsf_packet p = queued[i];
       if (p.accept_time <= life_start) continue;
