@@ -256,8 +256,9 @@ came in between.
        a count change going to one counter or the other.
      - ``top_flush_go_race``
    * - Four endpoints, eight rounds, each with its own source, destination
-       and ``REFRESH`` (320 to 1,000 at the source, 320 to 2,048 at the
-       destination). The source's host keeps three packets of 64 to 1,024
+       and ``REFRESH`` (320 to 1,000 at the source and the other endpoints,
+       320 to 2,048 at the destination but at most four of the source's
+       refresh ticks, so no live peer is counted lost). The source's host keeps three packets of 64 to 1,024
        bytes queued or in flight for every peer in every class. At a random
        cycle the destination's ``PEER_EN`` bit is cleared at the source.
        Six rounds keep it clear for 600 to 4,000 cycles beyond six of the
@@ -265,7 +266,8 @@ came in between.
        lost, and two end it before five ticks where the tick allows. Meanwhile
        the host keeps one packet of each class for the destination at the
        port. After the clear at most two packets to the destination start,
-       none later than 648 cycles after it, and no control cell goes to it.
+       none later than 648 cycles after it, and no control cell goes to it
+       later than nine slots after it.
        ``ING_DEST`` grows by exactly the packets given while the bit is clear,
        none of them arrives, and ``ING_FLUSH`` does not move. Every packet
        queued for the destination at the clear and every one given after the

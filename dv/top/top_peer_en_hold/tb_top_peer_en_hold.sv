@@ -325,11 +325,20 @@ module tb_top_peer_en_hold;
 
     source = $urandom_range(TB_NUM_EP - 1);
     dest = (source + 1 + $urandom_range(TB_NUM_EP - 2)) % TB_NUM_EP;
+    // A live peer must never be counted lost. Six ticks of the source (REFRESH - 63 each) stay
+    // above the destination's REFRESH with room for the plane latency, and the other endpoints
+    // take the source's REFRESH. The largest value is written first, so that no endpoint runs on
+    // a short tick while a peer still refreshes at a long old period.
     source_refresh = $urandom_range(SOURCE_REFRESH_MAX, SOURCE_REFRESH_MIN);
-    dest_refresh = $urandom_range(DEST_REFRESH_MAX, DEST_REFRESH_MIN);
+    dest_refresh = $urandom_range(DEST_REFRESH_MIN > 4 * (source_refresh - 63) ? DEST_REFRESH_MIN :
+                                  (4 * (source_refresh - 63) < DEST_REFRESH_MAX ?
+                                   4 * (source_refresh - 63) : DEST_REFRESH_MAX),
+                                  DEST_REFRESH_MIN);
     tick = dest_refresh - 63;
-    tb_top.h.write_reg(source, RSF_REG_REFRESH, source_refresh);
-    tb_top.h.write_reg(dest, RSF_REG_REFRESH, dest_refresh);
+    if (dest_refresh >= source_refresh) tb_top.h.write_reg(dest, RSF_REG_REFRESH, dest_refresh);
+    for (int e = 0; e < TB_NUM_EP; e++)
+    if (e != dest) tb_top.h.write_reg(e, RSF_REG_REFRESH, source_refresh);
+    if (dest_refresh < source_refresh) tb_top.h.write_reg(dest, RSF_REG_REFRESH, dest_refresh);
 
     // The source refuses the destination's control cells around the edges of the hold
     tb_top.h.model.free_mask[source][RSF_DROP_RX_SRC_DISABLED] = 1;
