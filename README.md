@@ -418,12 +418,13 @@ there without failing it.
   `coverage` is listed in `dv/known_failures.list`, so CI reports the figures
   without failing on them. The branch figure counts Verilator's branch
   points per instance as `lcov` reads them.
-- `top_flush_go_race` fails at its seed on the counters of its count
-  phase. Over its disables `ING_FLUSH` grows by fewer cells than the
-  packets that never left or were cut still hold (35 against 47 at seed
-  196), so no split of the packets at the count edges explains
-  `ING_FLUSH` and `ING_DEST`. Seeds 1 and 2 pass. This may be the
-  testbench's own accounting. Not traced. Every packet given for the
+- `top_flush_go_race` can fail at its seed on the counters of its count
+  phase. On one build of this RTL, over its disables `ING_FLUSH` grew by
+  fewer cells than the packets that never left or were cut still held (35
+  against 47 at seed 196), so no split of the packets at the count edges
+  explained `ING_FLUSH` and `ING_DEST`. A build with a different set of
+  testbench modules passed at that seed, and seeds 1 and 2 pass. This may
+  be the testbench's own accounting. Not traced, and the test stays listed. Every packet given for the
   destination after its return is delivered, and each of its classes sends
   a sync request before its first credit cell.
 - A disable can leave a VOQ head started for longer than the four cycles
