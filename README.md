@@ -59,8 +59,10 @@ What is built and runs at the top level today:
   planes reach waits without holding the control cells of the others.
 - The credit protocol for both roles on RAM tables, one pipeline per role:
   absolute requests and grants, refresh, sync epochs, restart announcements,
-  peer loss, completion and extra grants under the 64-cell window bound and
-  the 36-cell completion reserve, two-tier deficit round robin in which a
+  peer loss, a resync of the flows toward a peer after it stops being
+  enabled, no go toward a destination whose `PEER_EN` bit is clear,
+  completion and extra grants under the 64-cell window bound and the
+  36-cell completion reserve, two-tier deficit round robin in which a
   visit grants as many 4-cell units as its deficit allows, token-bucket
   pacing, and reclaim of credit held by idle flows.
 - The resequencer with its window table and pipeline, the acceptance rule,
