@@ -100,16 +100,16 @@ run on this release's RTL:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.59 to 4.77 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.80 Gb/s and is below 4 Gb/s in 112 of 360 windows | `make test` |
-| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.86 Gb/s into the sink | `make test` |
-| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.1% | `make test` |
-| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,532 cells checked, worst deviation 0 cycles | `make test` |
-| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,373 cells checked, worst deviation 0 cycles | `make test` |
-| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 2,623 cycles. Over 2,048-cycle windows, printed for comparison, 3,199 cycles | `make test` |
-| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 5,504 cycles (missed) | `make test` |
-| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 2,239 cycles | `make test` |
+| Delivered payload per endpoint, three planes, uniform 64 to 1,500-byte packets to the other three endpoints, over 24,000 cycles (`top_throughput`, seed 103) | 4 Gb/s | 4.69 to 4.81 Gb/s, every packet delivered. Over 1,024-cycle windows the slowest endpoint falls to 2.62 Gb/s and is below 4 Gb/s in 122 of 360 windows | `make test` |
+| 3-to-1 incast (`top_incast`, seed 104) | no drop | no drop, 360 of 360 packets, 5.80 Gb/s into the sink | `make test` |
+| Control cells in percent of data cells at that load (`top_throughput`) | none set (8 to 12.5% estimated) | 6.3% | `make test` |
+| Scheduled cells leaving at stamp + D under full best-effort load with 48 cycles of plane skew, D = 4,096 (`top_sched_exact_4096`) | every cell exact | 1,533 cells checked, worst deviation 0 cycles | `make test` |
+| The same at D = 256 (`top_sched_exact_256`) | every cell exact | 1,357 cells checked, worst deviation 0 cycles | `make test` |
+| Throughput back to 4 Gb/s on three planes after a plane is killed mid-packet, every endpoint over 1,024-cycle windows held for 2,048 cycles (`top_plane_kill`, seed 113) | within 4,096 cycles (two refresh periods) | 7,679 cycles (missed). Over 2,048-cycle windows, printed for comparison, 3,711 cycles | `make test` |
+| The same after one endpoint's link from a plane is killed (`top_link_kill`, seed 130) | within 4,096 cycles | 3,136 cycles | `make test` |
+| The same after the only plane with a scheduled flow's slots is killed under mixed load (`top_sched_plane_loss`, seed 139) | within 4,096 cycles | 4,799 cycles (missed) | `make test` |
 | Single-bit flips into protected flip-flops raising `fault` within 2 cycles, 10,000 flips on a fixed seed across all units | 99%, none later | 100% (10,000 of 10,000, all within 1 cycle), and 100 of 100 FSM state bits, on the RTL of an earlier release. Not run on this RTL | `make campaign` |
-| The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle), and 100 of 100 FSM state bits | `make test` |
+| The same with 2,000 flips (`top_fault_campaign`) | 99%, none later | 100% (2,000 of 2,000, all within 1 cycle), and 100 of 100 FSM state bits, in a run of this test alone after its injection sites were regenerated. In the `.ci/run` it failed its census, because the sites in that clone were stale | `make test` |
 | Uncorrectable error in a link-RAM pointer and in a reorder-table entry, cycles from the word leaving the macro to `fault` (`top_ram_fault`) | 2 | 2 for both, and the packet with the payload error is dropped whole | `make test` |
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with peer loss at either end and a source that stops serving its peer | no error within 5 minutes | no error, 4,566,100 states in 288 s on a loaded machine (324 s and 643 s in two runs under heavier load). The model has no planes, stamps or masks, so the loss rule of the resequencer is outside it | `make model` |
@@ -150,20 +150,23 @@ there without failing it.
   Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
   that unit slack moves by about 3 ns between runs from placement alone.
   `make pnr` has not been run.
-- Recovery of the full rate after a link loss misses its target, after
-  two attempts. On the final build `top_link_kill` reads 5,504 cycles
-  against 4,096, while `top_plane_kill` reads 2,623 and
-  `top_sched_plane_loss` 2,239 (`make test` seeds, single runs). These
-  figures move by thousands of cycles with the traffic and with the set of
-  testbench modules: `top_plane_kill` read 13,503 cycles at its seed on a
-  build of the RTL before the give-way of a blocked control cell offer, and
-  `top_link_kill` 3,200 there. They also move with the seed: on a build of
-  this release's RTL `top_plane_kill` read 5,247 and 10,175 cycles at seeds
-  1 and 2, and `top_sched_plane_loss` 6,143 and 4,479, so both meet the
-  target only at their listed seeds. Over 1,024-cycle windows the slowest
-  endpoint falls below 4 Gb/s without a kill (`top_throughput`, 112 of 360
-  windows), because reassembly delivers whole packets and one 1,500-byte
-  packet is 0.75 Gb/s of such a window, so a late dip ends a recovery late.
+- Recovery of the full rate after a plane or link loss misses its target,
+  after two attempts. In this release's `.ci/run` `top_plane_kill` reads
+  7,679 cycles and `top_sched_plane_loss` 4,799 against 4,096, while
+  `top_link_kill` reads 3,136 (`make test` seeds, single runs). On the
+  previous release's build they read 2,623, 2,239 and 5,504. The RTL of the
+  previous release, built with this release's testbench, reads the same
+  7,679 and 4,799 cycles, so the change follows the set of testbench
+  modules and not the RTL. These figures move by thousands of cycles with
+  the traffic, the seed and that set: `top_plane_kill` read 13,503 cycles
+  at its seed on a build of the RTL before the give-way of a blocked
+  control cell offer, and on the previous release's RTL it read 5,247 and
+  10,175 cycles at seeds 1 and 2, and `top_sched_plane_loss` 6,143 and
+  4,479. All three are listed in `dv/known_failures.list`. Over 1,024-cycle
+  windows the slowest endpoint falls below 4 Gb/s without a kill
+  (`top_throughput`, 122 of 360 windows), because reassembly delivers whole
+  packets and one 1,500-byte packet is 0.75 Gb/s of such a window, so a
+  late dip ends a recovery late.
 
   A trace of `top_link_kill` at seeds 130 and 1 on that earlier build gives
   the time. The dead link keeps plane 3 active at ep2 for `KA_TIMEOUT`, and
@@ -448,7 +451,16 @@ there without failing it.
 - A scheduled packet leaves in its calendar slots while its destination's
   `PEER_EN` bit is clear, as the specification now says. Read in the RTL,
   not tested.
-- `top_mask_slow_plane` fails at its seed on the final build because its
+- Two tests that passed on the previous release's build fail at their
+  seeds on this one, and fail the same way with the previous release's RTL
+  built with this testbench (both listed, not traced).
+  `top_sched_plane_down` (seed 146) sees one scheduled packet that its
+  model counts as dropped at its VOQ cap taken and delivered by the RTL,
+  which looks like the model's timing of the cap at the edge.
+  `top_flush_ctl_burst` (seed 180) sees no cell from ep0 reach ep2 for
+  2,052 cycles while packets wait, against its limit of 2,048.
+- `top_mask_slow_plane` passed at its seed in this release's `.ci/run`. On
+  the previous release's build it failed there because its
   last round (32-cell packets) finds no credit cell toward ep0 inside the
   slow plane at the removal boundary, so the round cannot judge a loss.
   Every packet is delivered, the other three rounds judge 44 packets, and
