@@ -90,13 +90,11 @@ What is built and runs at the top level today:
 
 Every figure names the make target that measured it. Targets are those of
 the requirements. This release's figures come from one `.ci/run` on a clean
-clone of its final RTL and testbench (lint, elab, six proofs, `make test`,
-coverage and the whole table of deliberate test bugs), and the size and
-timing from `make synth` on the same RTL. Later commits changed only this
-README, `doc/testplan.rst` and `scripts/mutants.sh`, which now builds a
-top-level test of a deliberate test bug with four jobs instead of two. Not
-run on this release's RTL:
-`make campaign`, `make faultsim`, `make model` and `make gls`.
+clone of its RTL (lint, elab, six proofs, `make test`, coverage and the
+whole table of deliberate test bugs), and the size and timing from
+`make synth` on the same RTL. That run failed on tests that are now listed
+or mended, as the paragraph after the known issues says. Not run on this
+release's RTL: `make campaign`, `make faultsim` and `make gls`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -114,7 +112,7 @@ run on this release's RTL:
 | Stuck-at coverage of the checked comparator and adder under their test vectors | 90% | 97.5% (comparator 93.1%, adder 100%) | `make faultsim` |
 | Credit protocol model with peer loss at either end and a source that stops serving its peer | no error within 5 minutes | no error, 4,566,100 states in 288 s on a loaded machine (324 s and 643 s in two runs under heavier load). The model has no planes, stamps or masks, so the loss rule of the resequencer is outside it | `make model` |
 | SymbiYosys proofs of the FIFO, round-robin arbiter, parity register, SECDED code, sequence comparator and resequencer free map | every proof passes | 6 of 6 pass. Five are full proofs (abc pdr or k-induction). The resequencer free map is bounded at depth 20, because its new free count keeps k-induction from closing within 600 s | `make formal` |
-| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,162 of 2,187), 85.4% of branches (65,560 of 76,812, missed), 20 of 23 cover points hit (missed) | `make coverage` |
+| RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,163 of 2,188), 86.3% of branches (64,291 of 74,462, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | every row killed, at most two waived with a reason | 43 of 44 killed, M030 survives and is waived | `make mutants` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,863 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
@@ -414,7 +412,7 @@ there without failing it.
   by the block's constants with no parameter to shrink them. The free map is
   checked at 128 cells and only to depth 20 since it gained a free count,
   and ownership is promised only up to the first double free (a fault).
-- Coverage misses its target: 85.4% of branches against 90%, and three
+- Coverage misses its target: 86.3% of branches against 90%, and three
   cover points are never hit (`cp_grant_resync`, `cp_restart_announced`,
   `cp_sync_request`). They read control-cell fields in the plane model, and
   an earlier run did see the sync request and the resync grant, so the cover
@@ -516,12 +514,12 @@ there without failing it.
   inside the limit that follows such a resync was answered with
   `gnt_resync` again, while the "Sync epochs" table records such a
   request. No correct source sends it, and no test keeps that case.
-- `.ci/run` took 105 minutes on a clean clone of this release, against the
+- `.ci/run` took 59 minutes on a clean clone of this release, against the
   half hour that the requirements aim at once coverage, proofs and
-  deliberate test bugs run. The test builds take most of it: 22 minutes of
-  builds in `make test`, 34 in `make coverage`, which builds every test
-  again with coverage counters, and 21 for the one top-level build of a
-  deliberate test bug (M035), at two jobs in that run.
+  deliberate test bugs run (105 minutes on the previous release, when the
+  top-level build of a deliberate test bug ran at two jobs). The test
+  builds take most of it, because `make coverage` builds every test again
+  with coverage counters.
 - Some logic is repeated rather than shared: the macro tiling of the two
   ports in `rsf_ram_2p` and `rsf_ram_sp`, and three local parameters that
   `top_ctl_flood` and `top_flush_ctl_burst` both declare. The stand-in
@@ -539,14 +537,25 @@ there without failing it.
   RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
   in `make test-pdk`, outside CI.
 
-`.ci/run` ran once on a clean clone of this release's final RTL and
-testbench, in 105 minutes. Lint and elab were clean, 6 of 6 proofs
-passed, and `make test` passed 159 of 165 tests, while the six that failed
-are listed in `dv/known_failures.list`. The coverage figures are those of
-the table, and the whole table of deliberate test bugs gave 43
-killed and M030 waived. `make lint`, `make audit` (0 unexplained),
-`make inject-sites` and `make synth` ran on the same RTL. `make campaign`,
-`make faultsim`, `make model` and `make gls` did not run on this RTL.
+`.ci/run` ran once on a clean clone of this release's RTL, in 59 minutes,
+and failed. Lint and elab were clean, 6 of 6 proofs passed, and the whole
+table of deliberate test bugs gave 43 killed and M030 waived. `make test`
+ran 169 tests: 160 passed (four of them listed as known failures), four
+listed ones failed, and five that were not listed failed, which also failed
+`make coverage` because they wrote no coverage data. `top_fault_campaign`
+failed its census because the injection sites in that clone were stale.
+They were regenerated afterwards with `make inject-sites`, and the test
+then passed alone (2,000 of 2,000 flips). `top_plane_kill`,
+`top_sched_plane_loss`, `top_sched_plane_down` and `top_flush_ctl_burst`
+fail in the same way when the previous release's RTL is built with this
+testbench, and they are now listed. Coverage read 98.9% of lines (2,163
+of 2,188), 86.3% of branches (64,291 of 74,462) and 20 of 23 cover points.
+After that run, commits changed only this README, the test plan, the
+register audit, the injection sites and `dv/known_failures.list`, so
+`.ci/run` has not run on the final tree as committed. `make lint`,
+`make audit` (0 unexplained), `make inject-sites`, `make synth` and
+`make model` ran on this release. `make campaign`, `make faultsim` and
+`make gls` did not.
 
 ## Running
 
