@@ -195,9 +195,11 @@ inject-sites:
 
 PNR_DIR ?= $(BUILD)/pnr
 
+PNR_UNITS ?= rsf_spr rsf_crd_dst rsf_rob rsf_rsm rsf_crd_src rsf_ing rsf_crd_msg rsf_csr \
+             rsf_crd_sched rsf_cal rsf_crd_ctl rsf_sm
+
 pnr:
-	mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+	scripts/pnr.sh $(PNR_DIR) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

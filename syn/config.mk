@@ -1,4 +1,5 @@
-# Stock OpenROAD flow configuration, run from a build folder outside the repository
+# Stock OpenROAD flow configuration of one unit, run by scripts/pnr.sh from a
+# build folder outside the repository with DESIGN_NAME set to the unit
 RSF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RSF_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 RSF_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist \
@@ -12,7 +13,7 @@ RSF_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist \
               RM_IHPSG13_2P_64x22_c2
 
 export DESIGN_NAME ?= rsf_top
-export DESIGN_NICKNAME = rsf
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
 
 export VERILOG_FILES = $(wildcard $(RSF_ROOT)/rtl/lib/*.v) \
@@ -37,6 +38,7 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export ADDITIONAL_GDS = $(foreach m,$(RSF_MACROS),$(RSF_SRAM)/gds/$(m).gds)
 
 export PDN_TCL = $(RSF_ROOT)/syn/pdn.tcl
+export POST_FINAL_REPORT_TCL = $(RSF_ROOT)/syn/pnr_report.tcl
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export CORE_MARGIN = 20

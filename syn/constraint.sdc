@@ -1,12 +1,12 @@
 # 64 MHz, separate minimum and maximum delays on every data port
 set clock_port clk
-set clock_period 15.625
-set input_max [expr {$clock_period * 0.30}]
-set input_min [expr {$clock_period * 0.05}]
-set output_max [expr {$clock_period * 0.30}]
-set output_min [expr {$clock_period * 0.05}]
+set clk_period 15.625
+set input_max [expr {$clk_period * 0.30}]
+set input_min [expr {$clk_period * 0.05}]
+set output_max [expr {$clk_period * 0.30}]
+set output_min [expr {$clk_period * 0.05}]
 
-create_clock -name clk -period $clock_period [get_ports $clock_port]
+create_clock -name clk -period $clk_period [get_ports $clock_port]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]

@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Check each laid-out unit: flow finished, every net routed, no router DRC
+violation, no negative setup or hold slack at any corner."""
+import json
+import pathlib
+import re
+import sys
+
+PLATFORM = "ihp-sg13g2"
+
+
+def read_unit(folder, unit):
+    base = pathlib.Path(folder) / unit
+    logs = base / "logs" / PLATFORM / unit / "base"
+    reports = base / "reports" / PLATFORM / unit / "base"
+    row = {"unit": unit, "faults": []}
+    status = base / "flow.status"
+    if not status.exists() or status.read_text().strip() != "0":
+        row["faults"].append("flow failed, see %s" % (base / "flow.log"))
+    route = logs / "5_2_route.json"
+    if route.exists():
+        metrics = json.loads(route.read_text())
+        row["drc"] = metrics.get("detailedroute__route__drc_errors")
+    signoff = reports / "6_signoff.rpt"
+    if signoff.exists():
+        for line in signoff.read_text().splitlines():
+            match = re.fullmatch(r"slack (\S+) +(setup|hold) +(-?[0-9.]+)", line.strip())
+            if match:
+                row["%s %s" % (match[1], match[2])] = float(match[3])
+            match = re.fullmatch(r"unrouted (\d+)", line.strip())
+            if match:
+                row["unrouted"] = int(match[1])
+    final = logs / "6_report.json"
+    if final.exists():
+        metrics = json.loads(final.read_text())
+        row["cells"] = metrics.get("finish__design__instance__count__stdcell")
+        row["util"] = metrics.get("finish__design__instance__utilization")
+        row["area"] = metrics.get("finish__design__die__area")
+    for key in ("drc", "unrouted", "slow setup", "slow hold", "fast setup", "fast hold"):
+        if row.get(key) is None:
+            row["faults"].append("no figure for %s" % key)
+    if row.get("drc"):
+        row["faults"].append("%d router DRC violations" % row["drc"])
+    if row.get("unrouted"):
+        row["faults"].append("%d unrouted nets" % row["unrouted"])
+    for key in ("slow setup", "slow hold", "fast setup", "fast hold"):
+        if row.get(key) is not None and row[key] < 0:
+            row["faults"].append("negative %s slack" % key)
+    return row
+
+
+def show(value, form):
+    return "-" if value is None else form % value
+
+
+def main():
+    folder, units = sys.argv[1], sys.argv[2:]
+    rows = [read_unit(folder, unit) for unit in units]
+    form = "%-14s %8s %6s %9s %9s %9s %9s %5s %8s  %s"
+    lines = [form % ("unit", "cells", "util", "slow set", "slow hold", "fast set",
+                     "fast hold", "DRC", "unrouted", "result")]
+    for row in rows:
+        lines.append(form % (
+            row["unit"], show(row.get("cells"), "%d"), show(row.get("util"), "%.2f"),
+            show(row.get("slow setup"), "%.3f"), show(row.get("slow hold"), "%.3f"),
+            show(row.get("fast setup"), "%.3f"), show(row.get("fast hold"), "%.3f"),
+            show(row.get("drc"), "%d"), show(row.get("unrouted"), "%d"),
+            "pass" if not row["faults"] else "FAIL: " + "; ".join(row["faults"])))
+    text = "\n".join(lines) + "\n"
+    (pathlib.Path(folder) / "summary.rpt").write_text(text)
+    print(text, end="")
+    failed = [row["unit"] for row in rows if row["faults"]]
+    print("%d of %d units pass" % (len(rows) - len(failed), len(rows)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
