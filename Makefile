@@ -198,8 +198,12 @@ PNR_DIR ?= $(BUILD)/pnr
 PNR_UNITS ?= rsf_spr rsf_crd_dst rsf_rob rsf_rsm rsf_crd_src rsf_ing rsf_crd_msg rsf_csr \
              rsf_crd_sched rsf_cal rsf_crd_ctl rsf_sm
 
+# Every unit laid out, then the gate-level reset run on the netlist of make synth
 pnr:
-	scripts/pnr.sh $(PNR_DIR) $(PNR_UNITS)
+	status=0; \
+	scripts/pnr.sh $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	$(MAKE) gls || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

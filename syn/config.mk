@@ -39,6 +39,8 @@ export ADDITIONAL_GDS = $(foreach m,$(RSF_MACROS),$(RSF_SRAM)/gds/$(m).gds)
 
 export PDN_TCL = $(RSF_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(RSF_ROOT)/syn/pnr_report.tcl
+export PRE_CTS_TCL = $(RSF_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RSF_ROOT)/syn/pnr_repair.tcl
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export CORE_MARGIN = 20
