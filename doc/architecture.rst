@@ -1652,7 +1652,10 @@ fresh-head bit of each VOQ, and for each window whether it sits in the
 scheduler's active list or waits for a sync retry. The message block sits
 between the two pipelines and rsf_spr. It queues the lanes of received
 control cells for both pipelines and builds outgoing cells from two lane
-tables that the pipelines keep up to date.
+tables that the pipelines keep up to date. The endpoint state (disabled,
+quiet, running) and the merge of the checker flags into ``crd_chk`` are
+``rsf_crd_ctl``, so rsf_crd itself only connects its five parts, and each
+part is laid out on its own.
 
 Tables
 ~~~~~~

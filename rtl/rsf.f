@@ -22,6 +22,7 @@ rtl/spr/rsf_spr_tx.v
 
 // crd
 rtl/crd/rsf_crd.v
+rtl/crd/rsf_crd_ctl.v
 rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v
 rtl/crd/rsf_crd_dst_arb.v

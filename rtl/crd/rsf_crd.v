@@ -3,8 +3,8 @@
 // go requests from spr. The destination pipeline keeps one word per window,
 // applies frees and syncs with rob and runs the grant visits that the
 // scheduler picks from its active lists. The message block carries both
-// directions in one control cell per peer, and a small state machine holds
-// the endpoint quiet after enable while it announces its restart.
+// directions in one control cell per peer, and rsf_crd_ctl holds the
+// endpoint quiet after enable while it announces its restart.
 module rsf_crd (
     clk,
     rst_n,
@@ -175,21 +175,10 @@ module rsf_crd (
   input wire sm_latent;
   input wire sm_tv_req;
 
-  localparam [RSF_FSM_W-1:0] StDisabled = RSF_FSM_S1;
-  localparam [RSF_FSM_W-1:0] StQuiet = RSF_FSM_S2;
-  localparam [RSF_FSM_W-1:0] StRun = RSF_FSM_S3;
-
   // Endpoint state
-  wire [           RSF_FSM_W-1:0] state_q;
-  reg  [           RSF_FSM_W-1:0] state_d;
-  wire                            state_err;
-  wire [           RSF_TMO_W-1:0] quiet_q;
-  reg  [           RSF_TMO_W-1:0] quiet_d;
-  wire                            quiet_err;
   wire                            run;
   wire                            quiet;
   wire                            clear;
-  reg                             state_bad;
 
   // Message block to the pipelines
   wire [            RSF_EP_W-1:0] lane_peer;
@@ -259,70 +248,31 @@ module rsf_crd (
   assign unused_ack_win   = rob_sync_ack_win;
   assign unused_voq_sched = ing_voq_sched;
 
-  // endpoint state machine
-  always @* begin
-    state_d   = state_q;
-    quiet_d   = quiet_q;
-    state_bad = 1'b0;
-    case (state_q)
-      StDisabled: begin
-        if (csr_enable) begin
-          state_d = StQuiet;
-          quiet_d = csr_quiet;
-        end
-      end
-      StQuiet: begin
-        if (!csr_enable) begin
-          state_d = StDisabled;
-        end else if (quiet_q == {RSF_TMO_W{1'b0}}) begin
-          state_d = StRun;
-        end else if (spr_plane_active != {RSF_NUM_PLANES{1'b0}}) begin
-          // Count only while some plane is active, because announcements
-          // need one and after reset no plane is up for several keepalive
-          // periods.
-          quiet_d = quiet_q - 1'b1;
-        end
-      end
-      StRun: begin
-        if (!csr_enable) begin
-          state_d = StDisabled;
-        end
-      end
-      default: begin
-        state_bad = 1'b1;
-      end
-    endcase
-  end
-
-  rsf_preg #(
-      .WIDTH      (RSF_FSM_W),
-      .RESET_VALUE(StDisabled)
-  ) u_state (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (state_d),
-      .q    (state_q),
-      .err  (state_err)
+  rsf_crd_ctl u_ctl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lat             (sm_latent),
+      .csr_enable      (csr_enable),
+      .csr_quiet       (csr_quiet),
+      .spr_plane_active(spr_plane_active),
+      .run             (run),
+      .quiet           (quiet),
+      .clear           (clear),
+      .crd_quiet       (crd_quiet),
+      .src_parity_err  (src_parity_err),
+      .src_tvec_err    (src_tvec_err),
+      .src_ecc1_err    (src_ecc1_err),
+      .src_ecc2_err    (src_ecc2_err),
+      .dst_parity_err  (dst_parity_err),
+      .dst_tvec_err    (dst_tvec_err),
+      .dst_ecc1_err    (dst_ecc1_err),
+      .dst_ecc2_err    (dst_ecc2_err),
+      .sched_parity_err(sched_parity_err),
+      .msg_parity_err  (msg_parity_err),
+      .msg_tvec_err    (msg_tvec_err),
+      .msg_fsm_err     (msg_fsm_err),
+      .crd_chk         (crd_chk)
   );
-
-  rsf_preg #(
-      .WIDTH(RSF_TMO_W)
-  ) u_quiet (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .lat  (sm_latent),
-      .en   (1'b1),
-      .d    (quiet_d),
-      .q    (quiet_q),
-      .err  (quiet_err)
-  );
-
-  assign run = (state_q == StRun);
-  assign quiet = (state_q == StQuiet);
-  assign clear = (state_q == StDisabled);
-  assign crd_quiet = !run;
 
   rsf_crd_src u_src (
       .clk                   (clk),
@@ -526,17 +476,6 @@ module rsf_crd (
       .tvec_err            (msg_tvec_err)
   );
 
-  // events
   assign crd_drop_evt[0] = stale_evt;
-
-  // checkers
-  assign crd_chk[RSF_CHK_PARITY] = state_err || quiet_err || src_parity_err || dst_parity_err ||
-                                   sched_parity_err || msg_parity_err;
-  assign crd_chk[RSF_CHK_FSM] = state_bad || msg_fsm_err;
-  assign crd_chk[RSF_CHK_TVEC] = src_tvec_err || dst_tvec_err || msg_tvec_err;
-  assign crd_chk[RSF_CHK_RELCMP] = 1'b0;
-  assign crd_chk[RSF_CHK_ECC1] = src_ecc1_err || dst_ecc1_err;
-  assign crd_chk[RSF_CHK_ECC2] = src_ecc2_err || dst_ecc2_err;
-  assign crd_chk[RSF_CHK_CRC] = 1'b0;
 
 endmodule

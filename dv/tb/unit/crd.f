@@ -3,6 +3,7 @@
 dv/sva/rsf_crd_sva.sv
 dv/sva/rsf_crd_src_arb_sva.sv
 rtl/crd/rsf_crd.v
+rtl/crd/rsf_crd_ctl.v
 rtl/crd/rsf_crd_feed.v
 rtl/crd/rsf_crd_dst.v
 rtl/crd/rsf_crd_dst_arb.v
