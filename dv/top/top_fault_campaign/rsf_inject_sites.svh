@@ -467,8 +467,8 @@ string inj_path[INJ_NUM_REGS] = '{
     "u_spr.u_peer_open",
     "u_spr.u_granted",
     "u_spr.u_events",
-    "u_crd.u_state",
-    "u_crd.u_quiet",
+    "u_crd.u_ctl.u_state",
+    "u_crd.u_ctl.u_quiet",
     "u_crd.u_src.u_flush_wait",
     "u_crd.u_src.u_arb.u_ing_fifo.u_wr_ptr",
     "u_crd.u_src.u_arb.u_ing_fifo.u_rd_ptr",
@@ -4231,8 +4231,8 @@ task automatic inj_flip(int index, int position);
     458: `INJ_FLIP(u_dut.u_spr.u_peer_open, 64)
     459: `INJ_FLIP(u_dut.u_spr.u_granted, 25)
     460: `INJ_FLIP(u_dut.u_spr.u_events, 15)
-    461: `INJ_FLIP(u_dut.u_crd.u_state, 9)
-    462: `INJ_FLIP(u_dut.u_crd.u_quiet, 16)
+    461: `INJ_FLIP(u_dut.u_crd.u_ctl.u_state, 9)
+    462: `INJ_FLIP(u_dut.u_crd.u_ctl.u_quiet, 16)
     463: `INJ_FLIP(u_dut.u_crd.u_src.u_flush_wait, 64)
     464: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_wr_ptr, 4)
     465: `INJ_FLIP(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_rd_ptr, 4)
@@ -5489,8 +5489,8 @@ task automatic inj_release(int index);
     458: `INJ_RELEASE(u_dut.u_spr.u_peer_open)
     459: `INJ_RELEASE(u_dut.u_spr.u_granted)
     460: `INJ_RELEASE(u_dut.u_spr.u_events)
-    461: `INJ_RELEASE(u_dut.u_crd.u_state)
-    462: `INJ_RELEASE(u_dut.u_crd.u_quiet)
+    461: `INJ_RELEASE(u_dut.u_crd.u_ctl.u_state)
+    462: `INJ_RELEASE(u_dut.u_crd.u_ctl.u_quiet)
     463: `INJ_RELEASE(u_dut.u_crd.u_src.u_flush_wait)
     464: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_wr_ptr)
     465: `INJ_RELEASE(u_dut.u_crd.u_src.u_arb.u_ing_fifo.u_rd_ptr)
