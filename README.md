@@ -89,12 +89,14 @@ What is built and runs at the top level today:
 ## Results
 
 Every figure names the make target that measured it. Targets are those of
-the requirements. This release's figures come from one `.ci/run` on a clean
-clone of its RTL (lint, elab, six proofs, `make test`, coverage and the
-whole table of deliberate test bugs), and the size and timing from
-`make synth` on the same RTL. That run failed on tests that are now listed
-or mended, as the paragraph after the known issues says. Not run on this
-release's RTL: `make campaign`, `make faultsim` and `make gls`.
+the requirements. The test, coverage and mutant figures come from one
+`.ci/run` on a clean clone of the previous release, whose RTL differs from
+this one only in that rsf_crd's own logic has since moved into rsf_crd_ctl
+with no change of logic. The size and timing come from `make synth` and
+`make gls` on that RTL, and the layout figures from `make pnr` runs of
+single units (see Layout). That run failed on tests that are now listed or
+mended, as the paragraph after the known issues says. Not run on this
+release's RTL: `make campaign` and `make faultsim`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -115,9 +117,10 @@ release's RTL: `make campaign`, `make faultsim` and `make gls`.
 | RTL line and branch coverage over the whole test list, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 98.9% of lines (2,163 of 2,188), 86.3% of branches (64,291 of 74,462, missed), 20 of 23 cover points hit (missed) | `make coverage` |
 | Deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | every row killed, at most two waived with a reason | 43 of 44 killed, M030 survives and is waived | `make mutants` |
 | Flip-flops of the elaborated design outside parity registers, FSM codes and checkers, each with its written reason | every one explained | none unexplained on this release's RTL. 25,863 bits protected. Unprotected with a reason: 20,256 bits of data path, RAM output, counters, bus read and synchronizers, listed in `doc/register_audit.rst` | `make audit` |
-| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of an earlier release (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered). Not run on this release's RTL | `make gls` |
+| Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of `make synth` of this release's RTL before the rsf_crd_ctl move (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered after 236) | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,846 cells and 58,073 flip-flops. rsf_crd 112,248, rsf_spr 44,271, rsf_rob 41,993, rsf_ing 37,965, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -19.0 ns (368,097 cells after repair, total negative slack -29,092 ns), worst in rsf_rob. Per unit: rsf_rob -19.0, rsf_crd -13.9, rsf_ing -11.1, rsf_csr -9.9, rsf_rsm -6.8, rsf_sm -6.3, rsf_spr -4.0, rsf_cal +1.6 ns | `make synth` |
+| Layout of each unit with the stock OpenROAD flow: every net routed, no router DRC violation, setup and hold slack at the slow and fast corners at 64 MHz | every unit passes | 5 of 12 units pass (rsf_sm, rsf_crd_ctl, rsf_cal, rsf_crd_sched, rsf_csr). rsf_crd_dst and rsf_ing stop in global routing, rsf_rob and rsf_rsm miss setup, rsf_crd_msg and rsf_spr did not finish and rsf_crd_src was not run (table under Layout) | `make pnr` |
 
 ## Known issues
 
@@ -147,7 +150,23 @@ there without failing it.
   same as in the previous run, which read -14.4 ns there.
   Earlier runs of single units with `make synth RSF_TOP=<unit>` showed
   that unit slack moves by about 3 ns between runs from placement alone.
-  `make pnr` has not been run.
+- `make pnr` fails, because 5 of its 12 unit layouts pass (rsf_sm,
+  rsf_crd_ctl, rsf_cal, rsf_crd_sched and rsf_csr, table under Layout).
+  This is the first layout of the design unit by unit, and apart from the
+  rsf_crd_ctl move no RTL has been changed for it yet. rsf_crd_dst and
+  rsf_ing stop in global routing with congestion (GRT-0116), in the
+  incremental route after timing repair, although rsf_crd_dst's first route
+  had no overflow. rsf_crd_dst also keeps -1.80 ns at its `visit_blocked`
+  output. Its long paths start at the compute stage of the window table and
+  run through the grant rules (three compares, the deficit, a minimum tree
+  and the grant size) and back into the window word in one cycle, and
+  splitting that decision over two stages with a bypass is the mend.
+  rsf_ing reads -1.81 ns at an input of the VOQ table macro after the clock
+  tree, rsf_rob -0.02 ns at its `rob_chk` output and rsf_rsm -2.75 ns after
+  global routing. rsf_crd_msg (+0.02 ns) and rsf_spr (+0.03 ns setup,
+  +0.18 ns hold) met timing after global routing and were stopped in
+  detailed routing, and rsf_crd_src has not been laid out. Each unit was
+  run once, on a loaded machine, so these figures are one attempt each.
 - Recovery of the full rate after a plane or link loss misses its target,
   after two attempts. In this release's `.ci/run` `top_plane_kill` reads
   7,679 cycles and `top_sched_plane_loss` 4,799 against 4,096, while
@@ -552,10 +571,10 @@ testbench, and they are now listed. Coverage read 98.9% of lines (2,163
 of 2,188), 86.3% of branches (64,291 of 74,462) and 20 of 23 cover points.
 After that run, commits changed only this README, the test plan, the
 register audit, the injection sites and `dv/known_failures.list`, so
-`.ci/run` has not run on the final tree as committed. `make lint`,
-`make audit` (0 unexplained), `make inject-sites`, `make synth` and
-`make model` ran on this release. `make campaign`, `make faultsim` and
-`make gls` did not.
+`.ci/run` has not run on the final tree as committed. On this release's
+final RTL `make lint`, `make elab`, `make audit` (0 unexplained),
+`make inject-sites`, six crd unit tests, `top_fault_campaign` and 16
+top-level tests ran, all passing.
 
 ## Running
 
@@ -579,7 +598,7 @@ installs what it needs and calls it.
 | `make audit` | Lists every flip-flop outside the parity registers, FSM codes and checkers with its reason from `syn/reg_audit_reasons.tsv`, writes `doc/register_audit.rst` and fails on any flop without a reason (outside CI) |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the SRAM macros, then OpenROAD timing at the slow corner after fanout repair (outside CI) |
 | `make gls` | Icarus simulation of the synthesized netlist from X through reset (outside CI) |
-| `make pnr` | The stock OpenROAD flow on `syn/config.mk` (outside CI, not run yet) |
+| `make pnr` | The stock OpenROAD flow on every unit from `syn/config.mk` and `syn/constraint.sdc`, the sign-off check of each layout and `make gls` (outside CI, see Layout) |
 
 The testbench is class-based SystemVerilog for Verilator 5.052. All top-level
 tests share one build of four endpoints on a four-plane model
@@ -608,6 +627,69 @@ OpenROAD places them outside the unit hierarchy.
 `make synth RSF_TOP=rsf_cal` or `make synth RSF_TOP=rsf_crc8
 RSF_FILELIST=rtl/lib.f`. Note that the timing before repair is far worse and
 is printed in `build/synth/openroad.log` only.
+
+### Layout
+
+`make pnr` lays the design out unit by unit, because the block is far past
+40,000 cells. Each unit of rsf_top goes through the stock OpenROAD flow on
+its own, at full size, from the one configuration `syn/config.mk` and the
+one SDC `syn/constraint.sdc`. rsf_crd (about 144,000 cells in
+`make synth RSF_TOP=rsf_crd`) is laid out as its five parts, rsf_crd_src,
+rsf_crd_dst, rsf_crd_sched, rsf_crd_msg and rsf_crd_ctl, and rsf_crd itself
+only connects them. The only cells of rsf_top outside a unit are the two
+flip-flops of the reset synchronizer, which are not laid out on their own.
+
+The SDC clocks every unit at 64 MHz with 0.25 ns of uncertainty and gives
+each of its ports a maximum delay of 30% and a minimum delay of 5% of the
+period, so a path from port to port has 40% of the period. The flow times
+the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. `scripts/pnr.sh`
+runs three units at a time (`PNR_JOBS`, with `PNR_CORES` cores each) in
+`build/pnr/<unit>`, and `PNR_UNITS` picks fewer units. After the final
+report of a unit the flow sources `syn/pnr_report.tcl`, which writes the
+worst setup and hold slack of each corner from the extracted parasitics and
+the number of unrouted nets. `scripts/pnr_check.py` then writes
+`build/pnr/summary.rpt` with one row per unit and fails the target when a
+unit's flow stopped, a net is unrouted, the router left a DRC violation or a
+slack is negative. Last, `make pnr` runs `make gls` on the netlist of
+`make synth`.
+
+Two settings differ from the flow's defaults. The SDC names its period
+`clk_period`, which is the name the flow reads to give abc its delay
+target. `syn/pnr_repair.tcl` raises the buffer cap of the flow's timing
+repair from 20% to 45% of the cells, because hold repair in rsf_spr reached
+the default cap and stopped the flow.
+
+A full `make pnr` takes many hours, and this release's figures come from
+runs of single units with `PNR_UNITS`, two at a time or more on a loaded
+machine, on the RTL before the rsf_crd_ctl move (which changed no logic),
+and rsf_crd_ctl after it. For a unit whose flow had not ended, the table
+gives the last stage it reached.
+
+| Unit | Cells after clock tree | Stage reached | Worst setup (ns) | Worst hold (ns) | Router DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| rsf_sm | 779 | finished | +5.703 slow, +5.873 fast | +0.260 slow, +0.177 fast | 0 | pass |
+| rsf_crd_ctl | 333 | finished | +4.224 slow, +5.294 fast | +0.578 slow, +0.186 fast | 0 | pass |
+| rsf_cal | 5,005 | finished | +0.428 slow, +6.817 fast | +0.267 slow, +0.168 fast | 0 | pass |
+| rsf_crd_sched | 7,682 | finished | +1.720 slow, +4.306 fast | +0.336 slow, +0.167 fast | 0 | pass |
+| rsf_csr | 20,656 | finished | +2.746 slow, +7.544 fast | +0.291 slow, +0.170 fast | 0 | pass |
+| rsf_crd_msg | 17,305 | detailed routing, stopped | +0.021 after global routing | +0.195 | - | not finished |
+| rsf_spr | 80,266 | detailed routing, stopped | +0.026 after global routing | +0.179 | - | not finished |
+| rsf_rsm | 47,780 | detailed routing, stopped | -2.748 after global routing | +0.210 | - | fails setup |
+| rsf_rob | 67,756 | global routing after 30 overflow iterations, stopped | -0.021 at `rob_chk` after the clock tree | +0.200 | - | fails setup |
+| rsf_ing | 62,143 | stopped in global routing with congestion (GRT-0116) | -1.807 at the VOQ table macro after the clock tree | +0.200 | - | fails |
+| rsf_crd_dst | 81,332 | stopped in global routing with congestion (GRT-0116) | -1.804 at `visit_blocked` after global routing | +0.182 | - | fails |
+| rsf_crd_src | - | not run | - | - | - | not run |
+
+`make synth` reads far worse than the layout flow on the same unit (for
+example rsf_crd_msg -6.6 ns against +0.09 ns after the clock tree),
+because it maps with no gate sizing and times after `repair_design`
+only. Its figures show where the long paths are, not whether a unit
+closes.
+
+Units that had not finished were stopped when these figures were taken.
+Their slack is the flow's own after the stage named, with estimated wires,
+over both corners. rsf_spr's figures are from a second run from the clock
+tree on, with the raised buffer cap, because its first run stopped there.
 
 ### Gate-level reset run
 
