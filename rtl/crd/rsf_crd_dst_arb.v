@@ -120,6 +120,7 @@ module rsf_crd_dst_arb (
   wire [                                2:0] free_count;
   wire                                       free_turn_q;
   wire                                       free_first;
+  wire                                       free_push;
   reg                                        take_scan;
   reg                                        take_free;
   reg                                        take_retry;
@@ -230,6 +231,9 @@ module rsf_crd_dst_arb (
 
   // Frees wait in a short queue and take turns with the request lanes, and
   // they go first once the queue is nearly full because rob does not wait.
+  // A free that comes during a disable or the scan after it is dropped. The
+  // scan holds every slot for up to 64 cycles, and it returns each window's
+  // reservation and moves the window to a new rob epoch anyway.
   rsf_fifo #(
       .WIDTH(RSF_WIN_W + RSF_SEQ_W + RSF_EPOCH_W),
       .DEPTH(4),
@@ -238,7 +242,7 @@ module rsf_crd_dst_arb (
       .clk  (clk),
       .rst_n(rst_n),
       .lat  (lat),
-      .push (rob_free_valid && !clear),
+      .push (free_push),
       .wdata({rob_free_win, rob_free_epoch, rob_free_seq}),
       .pop  (take_free),
       .rdata(free_head),
@@ -248,7 +252,8 @@ module rsf_crd_dst_arb (
       .err  (reg_err[3])
   );
 
-  assign free_overflow = rob_free_valid && !clear && free_full;
+  assign free_push = rob_free_valid && !clear && !scan_active;
+  assign free_overflow = free_push && free_full;
   assign free_first = !lane_go || free_turn_q || (free_count >= 3'd3);
 
   rsf_preg #(
