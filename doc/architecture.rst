@@ -2017,7 +2017,13 @@ and a free, a sync or a drop takes the window's ``limit - freed`` out. A
 disable is a drop of every window. The scan after it takes each window's
 reservation out as it unsyncs the word, so the register matches the sum over
 the windows in every cycle, and requests still in the pipeline when the
-endpoint is disabled are charged and released like any other. A sync
+endpoint is disabled are charged and released like any other. Frees that rob
+reports during the disable or the scan are dropped before the free queue.
+The scan takes every slot for 64 cycles and outlives the disable when the
+endpoint is enabled again soon, while rob goes on releasing a free every few
+cycles, so the 4-entry queue would otherwise overflow. Nothing is lost,
+because the scan returns each window's whole reservation and moves the window
+to a new rob epoch, so a later free of the old epoch would be ignored. A sync
 moves the old reservation into a hold register that stays charged until rob
 answers, and ``rob_drain_cells`` takes over from there. The space left for a
 grant is ``512 - SCHED_PART`` less the reserved space, the hold and the
@@ -2084,7 +2090,15 @@ advance on shared ticks (every ``REFRESH - 63`` cycles and every sixteenth of
 A peer is lost after six silent refresh ticks. The first announcement of a
 restart unsyncs the peer's windows and flows, and so does every
 announcement from a peer that is lost, since it may have restarted again
-while silent. After a change between normal
+while silent.
+
+Each peer has a 2-bit count of announcements still owed. The start of the
+quiet period sets every count to two, and an announcement taken during the
+quiet period clears its peer's count. A peer that was not enabled at any
+round start therefore ends the quiet period with two owed. While the count
+is non-zero and the peer is enabled, a pick of that peer makes an
+announcement instead of reading the lanes, and the count steps down when it
+is taken. Such an announcement does not pay a refresh that is owed. After a change between normal
 cells and announcements from a peer, cells of the other kind are dropped
 until nine hold-off ticks have passed, which is at least half and at most
 9/16 of ``QUIET``.

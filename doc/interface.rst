@@ -620,6 +620,18 @@ is three or less. With 16 endpoints that is 3 or 4 in a quiet period of
 endpoint sends no data, request or grant, and it drops every received data
 and control cell except announcements.
 
+A peer that is not enabled at any round start of the quiet period hears no
+announcement then, and it still holds the control sequence of our previous
+life. Once it is enabled again after the quiet period (its ``PEER_EN`` bit is
+set again, or ``EP_COUNT`` grows past it), our next two control cells to it
+are announcements, at least 32 cycles apart, and our other cells to it
+follow them. The peer takes the first one as our restart. Our normal cells
+that reach it within its hold-off after the announcement are dropped there
+and counted (``CTL_STALE``), and the next refresh carries their requests and
+grants again. For example, with the defaults a peer whose bit is set again
+after our reset accepts our announcement about one plane latency later and
+our normal cells about 9/16 of its ``QUIET`` after that.
+
 Announcements need an active plane, and after reset a plane is up only once
 four of its own keepalives have come back, which can take longer than
 ``QUIET``. The quiet period therefore counts only the cycles in which at

@@ -79,6 +79,9 @@ module rsf_crd_msg (
   localparam integer AnnounceW = RoundW + RSF_PLANE_W;
   localparam integer GapW = 6;
   localparam [GapW-1:0] MinGap = 6'd32;
+  localparam integer LateW = 2;
+  localparam [LateW-1:0] LateCount = 2'd2;
+  localparam integer OfferW = RSF_EP_W + RSF_NUM_PLANES + 5;
 
   localparam [RSF_FSM_W-1:0] TxIdle = RSF_FSM_S1;
   localparam [RSF_FSM_W-1:0] TxRead = RSF_FSM_S2;
@@ -144,66 +147,71 @@ module rsf_crd_msg (
   output wire tvec_err;
 
   // Receive side
-  wire [               RSF_NUM_EP-1:0] peer_enabled;
-  wire [               RSF_NUM_EP-1:0] peer_blocked;
-  wire [             4*RSF_NUM_EP-1:0] peer_rx_mask_q;
-  wire                                 refresh_tick;
-  wire [   RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
-  wire [               RSF_NUM_EP-1:0] echo_valid_q;
+  wire [            RSF_NUM_EP-1:0] peer_enabled;
+  wire [            RSF_NUM_EP-1:0] peer_blocked;
+  wire [          4*RSF_NUM_EP-1:0] peer_rx_mask_q;
+  wire                              refresh_tick;
+  wire [RSF_EPOCH_W*RSF_NUM_EP-1:0] echo_epoch_q;
+  wire [            RSF_NUM_EP-1:0] echo_valid_q;
 
   // Transmit
-  wire [         2*RSF_NUM_PLANES-1:0] masks_q;
-  wire                                 masks_moved;
-  wire                                 active_gained;
-  wire [              RSF_EPOCH_W-1:0] mask_epoch_q;
-  wire                                 was_quiet_q;
-  wire [               RSF_NUM_EP-1:0] pend_q;
-  reg  [               RSF_NUM_EP-1:0] pend_d;
-  wire [          GapW*RSF_NUM_EP-1:0] gap_q;
-  reg  [          GapW*RSF_NUM_EP-1:0] gap_d;
-  reg  [               RSF_NUM_EP-1:0] eligible;
-  wire [               RSF_NUM_EP-1:0] owed_q;
-  reg  [               RSF_NUM_EP-1:0] owed_d;
-  wire [               RSF_NUM_EP-1:0] owed_eligible;
-  wire [                AnnounceW-1:0] announce_q;
-  wire [                AnnounceW-1:0] announce_d;
-  wire                                 round_start;
-  wire [              RSF_PLANE_W-1:0] round_plane;
-  wire [               RSF_NUM_EP-1:0] unused_pick_onehot;
-  wire [               RSF_NUM_EP-1:0] unused_owed_onehot;
-  wire [                 RSF_EP_W-1:0] pick_idx;
-  wire [                 RSF_EP_W-1:0] plain_idx;
-  wire [                 RSF_EP_W-1:0] owed_idx;
-  wire                                 pick_any;
-  wire                                 owed_any;
-  wire                                 pick;
-  wire                                 taken;
-  wire [                RSF_FSM_W-1:0] tx_state_q;
-  reg  [                RSF_FSM_W-1:0] tx_state_d;
-  reg                                  tx_bad;
-  wire [RSF_EP_W+RSF_NUM_PLANES+4-1:0] offer_q;
-  reg  [RSF_EP_W+RSF_NUM_PLANES+4-1:0] offer_d;
-  wire                                 offer_owed;
-  wire [                 RSF_EP_W-1:0] offer_peer;
-  wire [           RSF_NUM_PLANES-1:0] offer_planes;
-  wire [           RSF_NUM_PLANES-1:0] offer_peer_mask;
-  wire [           RSF_NUM_PLANES-1:0] offer_reach;
-  wire [           RSF_NUM_PLANES-1:0] offer_usable;
-  wire                                 offer_blocked;
-  reg                                  give_way;
-  wire [                          2:0] offer_step;
-  wire [                    BodyW-1:0] body_q;
-  reg  [                    BodyW-1:0] body_d;
-  wire [           RSF_NUM_PLANES-1:0] pick_planes;
-  wire [           RSF_NUM_PLANES-1:0] pick_peer_mask;
-  wire [           RSF_NUM_PLANES-1:0] pick_reach;
-  wire [           RSF_NUM_PLANES-1:0] pick_usable;
-  reg  [           RSF_NUM_PLANES-1:0] pick_one;
-  wire [              RSF_PLANE_W-1:0] pick_turn;
-  reg  [              RSF_PLANE_W-1:0] pick_next;
-  wire [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_q;
-  reg  [   RSF_NUM_EP*RSF_PLANE_W-1:0] turn_d;
-  wire [                         11:0] reg_err;
+  wire [      2*RSF_NUM_PLANES-1:0] masks_q;
+  wire                              masks_moved;
+  wire                              active_gained;
+  wire [           RSF_EPOCH_W-1:0] mask_epoch_q;
+  wire                              was_quiet_q;
+  wire [            RSF_NUM_EP-1:0] pend_q;
+  reg  [            RSF_NUM_EP-1:0] pend_d;
+  wire [       GapW*RSF_NUM_EP-1:0] gap_q;
+  reg  [       GapW*RSF_NUM_EP-1:0] gap_d;
+  reg  [            RSF_NUM_EP-1:0] eligible;
+  wire [            RSF_NUM_EP-1:0] owed_q;
+  reg  [            RSF_NUM_EP-1:0] owed_d;
+  wire [            RSF_NUM_EP-1:0] owed_eligible;
+  wire [             AnnounceW-1:0] announce_q;
+  wire [             AnnounceW-1:0] announce_d;
+  wire                              round_start;
+  wire [           RSF_PLANE_W-1:0] round_plane;
+  wire [            RSF_NUM_EP-1:0] unused_pick_onehot;
+  wire [            RSF_NUM_EP-1:0] unused_owed_onehot;
+  wire [              RSF_EP_W-1:0] pick_idx;
+  wire [              RSF_EP_W-1:0] plain_idx;
+  wire [              RSF_EP_W-1:0] owed_idx;
+  wire                              pick_any;
+  wire                              owed_any;
+  wire                              pick;
+  wire                              taken;
+  wire [             RSF_FSM_W-1:0] tx_state_q;
+  reg  [             RSF_FSM_W-1:0] tx_state_d;
+  reg                               tx_bad;
+  wire [                OfferW-1:0] offer_q;
+  reg  [                OfferW-1:0] offer_d;
+  wire                              offer_late;
+  wire                              offer_owed;
+  wire [              RSF_EP_W-1:0] offer_peer;
+  wire [        RSF_NUM_PLANES-1:0] offer_planes;
+  wire [        RSF_NUM_PLANES-1:0] offer_peer_mask;
+  wire [        RSF_NUM_PLANES-1:0] offer_reach;
+  wire [        RSF_NUM_PLANES-1:0] offer_usable;
+  wire                              offer_blocked;
+  reg                               give_way;
+  wire [                       2:0] offer_step;
+  wire [                 BodyW-1:0] body_q;
+  reg  [                 BodyW-1:0] body_d;
+  wire [        RSF_NUM_PLANES-1:0] pick_planes;
+  wire [        RSF_NUM_PLANES-1:0] pick_peer_mask;
+  wire [        RSF_NUM_PLANES-1:0] pick_reach;
+  wire [        RSF_NUM_PLANES-1:0] pick_usable;
+  reg  [        RSF_NUM_PLANES-1:0] pick_one;
+  wire [           RSF_PLANE_W-1:0] pick_turn;
+  reg  [           RSF_PLANE_W-1:0] pick_next;
+  wire [RSF_NUM_EP*RSF_PLANE_W-1:0] turn_q;
+  reg  [RSF_NUM_EP*RSF_PLANE_W-1:0] turn_d;
+  wire [      LateW*RSF_NUM_EP-1:0] late_q;
+  reg  [      LateW*RSF_NUM_EP-1:0] late_d;
+  reg  [            RSF_NUM_EP-1:0] late;
+  wire                              pick_late;
+  wire [                      12:0] reg_err;
 
 
   genvar e;
@@ -338,7 +346,7 @@ module rsf_crd_msg (
       end
       // A peer that only a waiting link can reach keeps its pending and owed
       // bits and is passed over, so it cannot hold the cells of the others.
-      eligible[k] = (pend_q[k] || owed_q[k]) && (gap_q[k*GapW+:GapW] == MinGap) &&
+      eligible[k] = (pend_q[k] || owed_q[k] || late[k]) && (gap_q[k*GapW+:GapW] == MinGap) &&
                     (quiet || !peer_blocked[k]);
     end
     if (run && src_trigger_valid) begin
@@ -376,7 +384,7 @@ module rsf_crd_msg (
     if (run && (refresh_tick || was_quiet_q)) begin
       owed_d = {RSF_NUM_EP{1'b1}};
     end
-    if (taken && offer_owed) begin
+    if (taken && offer_owed && !offer_late) begin
       owed_d[offer_peer] = 1'b0;
     end
     owed_d = owed_d & peer_enabled;
@@ -408,6 +416,37 @@ module rsf_crd_msg (
       .d    ({gap_d, pend_d}),
       .q    ({gap_q, pend_q}),
       .err  (reg_err[3])
+  );
+
+  // Announcements still owed after the quiet period. A peer that was not
+  // enabled at any round start heard none, and it still holds the control
+  // sequence of our previous life. Once it is enabled again it gets two
+  // announcements before any other cell, two in case a plane loses one.
+  always @* begin : p_late
+    integer k;
+    late_d = late_q;
+    for (k = 0; k < RSF_NUM_EP; k = k + 1) begin
+      late[k] = run && peer_enabled[k] && (late_q[k*LateW+:LateW] != {LateW{1'b0}});
+    end
+    if (quiet && !was_quiet_q) begin
+      late_d = {RSF_NUM_EP{LateCount}};
+    end
+    if (taken && body_q[RSF_CTL_RESTART]) begin
+      late_d[offer_peer*LateW+:LateW] = offer_late ? late_q[offer_peer*LateW+:LateW] - 1'b1 :
+                                                     {LateW{1'b0}};
+    end
+  end
+
+  rsf_preg #(
+      .WIDTH(LateW * RSF_NUM_EP)
+  ) u_late (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lat  (lat),
+      .en   (1'b1),
+      .d    (late_d),
+      .q    (late_q),
+      .err  (reg_err[12])
   );
 
   // Owed peers have their own pointer, so the cells that go between two
@@ -445,6 +484,7 @@ module rsf_crd_msg (
   );
 
   assign pick_idx = owed_any ? owed_idx : plain_idx;
+  assign pick_late = late[pick_idx];
   assign pick = pick_any && (tx_state_q == TxIdle) && !clear && !sm_kill && (run || quiet);
 
   // Control cells go on the planes both ends can use, and an announcement
@@ -458,6 +498,7 @@ module rsf_crd_msg (
   assign pick_planes = quiet ? ({{(RSF_NUM_PLANES - 1) {1'b0}}, 1'b1} << round_plane) : pick_one;
 
   // transmit state machine: read four lanes of both tables, then offer
+  assign offer_late = offer_q[RSF_EP_W+RSF_NUM_PLANES+4];
   assign offer_owed = offer_q[RSF_EP_W+RSF_NUM_PLANES+3];
   assign offer_peer = offer_q[RSF_NUM_PLANES+3+:RSF_EP_W];
   assign offer_planes = offer_q[3+:RSF_NUM_PLANES];
@@ -469,7 +510,7 @@ module rsf_crd_msg (
                        spr_plane_active;
   assign offer_usable = ((offer_reach & ~spr_tx_credit_wait) != {RSF_NUM_PLANES{1'b0}}) ?
                         (offer_reach & ~spr_tx_credit_wait) : offer_reach;
-  assign offer_blocked = !quiet && !body_q[RSF_CTL_RESTART] &&
+  assign offer_blocked = !quiet && (offer_late || !body_q[RSF_CTL_RESTART]) &&
                          (offer_reach != {RSF_NUM_PLANES{1'b0}}) &&
                          ((offer_reach & ~spr_tx_credit_wait) == {RSF_NUM_PLANES{1'b0}});
 
@@ -481,8 +522,8 @@ module rsf_crd_msg (
     case (tx_state_q)
       TxIdle: begin
         if (pick) begin
-          tx_state_d = quiet ? TxOffer : TxRead;
-          offer_d = {owed_any, pick_idx, pick_planes, 3'd0};
+          tx_state_d = (quiet || pick_late) ? TxOffer : TxRead;
+          offer_d = {pick_late, owed_any, pick_idx, pick_planes, 3'd0};
         end
       end
       TxRead: begin
@@ -504,7 +545,7 @@ module rsf_crd_msg (
             offer_d[2:0] = 3'd0;
           end else if (offer_step == 3'd7) begin
             tx_state_d = TxIdle;
-            give_way = 1'b1;
+            give_way   = 1'b1;
           end else begin
             offer_d[2:0] = offer_step + 1'b1;
           end
@@ -540,7 +581,7 @@ module rsf_crd_msg (
   );
 
   rsf_preg #(
-      .WIDTH(RSF_EP_W + RSF_NUM_PLANES + 4)
+      .WIDTH(OfferW)
   ) u_offer (
       .clk  (clk),
       .rst_n(rst_n),
@@ -594,7 +635,7 @@ module rsf_crd_msg (
     body_d = body_q;
     if (tx_state_q == TxIdle) begin
       body_d = {BodyW{1'b0}};
-      body_d[RSF_CTL_RESTART] = quiet;
+      body_d[RSF_CTL_RESTART] = quiet || pick_late;
     end
     for (k = 0; k < RSF_NUM_CLASSES; k = k + 1) begin
       if ((tx_state_q == TxRead) && ({29'd0, offer_step} == k + 1)) begin
