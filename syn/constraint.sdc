@@ -15,5 +15,11 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# rst_n is asynchronous at the flops and released through the reset synchronizer
-set_false_path -from [get_ports rst_n]
+# rst_n is asynchronous only at the input of the reset synchronizer, so the
+# exception covers those two flops alone. A unit laid out on its own has no
+# synchronizer, and its rst_n is the synchronized reset, released on a clock
+# edge and timed like any other input, recovery and removal included.
+set reset_sync [get_cells -quiet -hierarchical *u_rst_sync*]
+if {[llength $reset_sync] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_sync
+}
