@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Check each laid-out unit: flow finished, every net routed, no router DRC
-violation, no negative setup or hold slack at any corner."""
+violation, no negative setup, hold, recovery or removal slack at any corner."""
 import json
 import pathlib
 import re
 import sys
 
 PLATFORM = "ihp-sg13g2"
+CHECKS = [corner + " " + check for corner in ("slow", "fast")
+          for check in ("setup", "hold", "recovery", "removal")]
 
 
 def read_unit(folder, unit):
@@ -24,9 +26,11 @@ def read_unit(folder, unit):
     signoff = reports / "6_signoff.rpt"
     if signoff.exists():
         for line in signoff.read_text().splitlines():
-            match = re.fullmatch(r"slack (\S+) +(setup|hold) +(-?[0-9.]+)", line.strip())
+            match = re.fullmatch(r"slack (\S+) +(\S+) +(-?[0-9.]+)(?: pins (\d+))?", line.strip())
             if match:
                 row["%s %s" % (match[1], match[2])] = float(match[3])
+                if match[4]:
+                    row["%s %s pins" % (match[1], match[2])] = int(match[4])
             match = re.fullmatch(r"unrouted (\d+)", line.strip())
             if match:
                 row["unrouted"] = int(match[1])
@@ -36,14 +40,14 @@ def read_unit(folder, unit):
         row["cells"] = metrics.get("finish__design__instance__count__stdcell")
         row["util"] = metrics.get("finish__design__instance__utilization")
         row["area"] = metrics.get("finish__design__die__area")
-    for key in ("drc", "unrouted", "slow setup", "slow hold", "fast setup", "fast hold"):
+    for key in ["drc", "unrouted"] + CHECKS:
         if row.get(key) is None:
             row["faults"].append("no figure for %s" % key)
     if row.get("drc"):
         row["faults"].append("%d router DRC violations" % row["drc"])
     if row.get("unrouted"):
         row["faults"].append("%d unrouted nets" % row["unrouted"])
-    for key in ("slow setup", "slow hold", "fast setup", "fast hold"):
+    for key in CHECKS:
         if row.get(key) is not None and row[key] < 0:
             row["faults"].append("negative %s slack" % key)
     return row
@@ -56,14 +60,15 @@ def show(value, form):
 def main():
     folder, units = sys.argv[1], sys.argv[2:]
     rows = [read_unit(folder, unit) for unit in units]
-    form = "%-14s %8s %6s %9s %9s %9s %9s %5s %8s  %s"
-    lines = [form % ("unit", "cells", "util", "slow set", "slow hold", "fast set",
-                     "fast hold", "DRC", "unrouted", "result")]
+    form = "%-14s %8s %6s" + " %9s" * len(CHECKS) + " %6s %5s %8s  %s"
+    heads = [key.replace("setup", "set").replace("recovery", "rec").replace("removal", "rem")
+             for key in CHECKS]
+    lines = [form % ("unit", "cells", "util", *heads, "resets", "DRC", "unrouted", "result")]
     for row in rows:
         lines.append(form % (
             row["unit"], show(row.get("cells"), "%d"), show(row.get("util"), "%.2f"),
-            show(row.get("slow setup"), "%.3f"), show(row.get("slow hold"), "%.3f"),
-            show(row.get("fast setup"), "%.3f"), show(row.get("fast hold"), "%.3f"),
+            *[show(row.get(key), "%.3f") for key in CHECKS],
+            show(row.get("slow recovery pins"), "%d"),
             show(row.get("drc"), "%d"), show(row.get("unrouted"), "%d"),
             "pass" if not row["faults"] else "FAIL: " + "; ".join(row["faults"])))
     text = "\n".join(lines) + "\n"

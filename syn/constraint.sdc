@@ -19,7 +19,11 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # exception covers those two flops alone. A unit laid out on its own has no
 # synchronizer, and its rst_n is the synchronized reset, released on a clock
 # edge and timed like any other input, recovery and removal included.
-set reset_sync [get_cells -quiet -hierarchical *u_rst_sync*]
+# The pattern finds the flops by their flattened names. With the hierarchy
+# kept it finds only the instance, which the exception does not reach
+# through, so its cells are added by path.
+set reset_sync [concat [get_cells -quiet -hierarchical *u_rst_sync*] \
+  [get_cells -quiet u_rst_sync/*]]
 if {[llength $reset_sync] > 0} {
   set_false_path -from [get_ports rst_n] -to $reset_sync
 }

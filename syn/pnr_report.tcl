@@ -7,7 +7,20 @@ set rpt [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 foreach corner [sta::scenes] {
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack_scene [sta::find_scene $corner] $min_max]
-    puts $rpt [format "slack %-6s %-5s %.3f" $corner $check [expr {$slack * 1e9}]]
+    puts $rpt [format "slack %-6s %-8s %.3f" $corner $check [expr {$slack * 1e9}]]
+  }
+}
+
+# worst recovery and removal slack at each corner, over every reset pin
+foreach corner [sta::scenes] {
+  foreach {check min_max} {recovery max removal min} {
+    set paths [find_timing_paths -corner $corner -path_group asynchronous \
+      -path_delay $min_max -group_path_count 1000000 -endpoint_path_count 1 \
+      -unique_paths_to_endpoint]
+    if {[llength $paths] == 0} { continue }
+    set slack [[lindex $paths 0] slack]
+    puts $rpt [format "slack %-6s %-8s %.3f pins %d" $corner $check \
+      [expr {$slack * 1e9}] [llength $paths]]
   }
 }
 

@@ -33,7 +33,8 @@ set_load 0.01 [all_outputs]
 source $platform/setRC.tcl
 
 # The synchronized reset is buffered here but not yet balanced, so only
-# data pins are timed. Recovery and removal are checked after layout.
+# data pins are timed. Recovery and removal are checked in each unit's
+# layout, in its sign-off report.
 set sta_recovery_removal_checks_enabled 0
 
 # floorplan and rough placement
