@@ -93,10 +93,12 @@ the requirements. The test, coverage and mutant figures come from one
 `.ci/run` on a clean clone of the previous release, whose RTL differs from
 this one only in that rsf_crd's own logic has since moved into rsf_crd_ctl
 with no change of logic. The size and timing come from `make synth` and
-`make gls` on that RTL, and the layout figures from `make pnr` runs of
-single units (see Layout). That run failed on tests that are now listed or
-mended, as the paragraph after the known issues says. Not run on this
-release's RTL: `make campaign` and `make faultsim`.
+`make gls` on that RTL. The layout figures of seven units come from one
+run of `scripts/pnr.sh` on this release's RTL, and those of the other five
+from earlier runs of single units (see Layout). That run failed on tests
+that are now listed or mended, as the paragraph after the known issues
+says. Not run on this release's RTL: `make synth`, `make gls`,
+`make campaign` and `make faultsim`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -120,7 +122,7 @@ release's RTL: `make campaign` and `make faultsim`.
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of `make synth` of this release's RTL before the rsf_crd_ctl move (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered after 236) | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,846 cells and 58,073 flip-flops. rsf_crd 112,248, rsf_spr 44,271, rsf_rob 41,993, rsf_ing 37,965, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -19.0 ns (368,097 cells after repair, total negative slack -29,092 ns), worst in rsf_rob. Per unit: rsf_rob -19.0, rsf_crd -13.9, rsf_ing -11.1, rsf_csr -9.9, rsf_rsm -6.8, rsf_sm -6.3, rsf_spr -4.0, rsf_cal +1.6 ns | `make synth` |
-| Layout of each unit with the stock OpenROAD flow: every net routed, no router DRC violation, setup and hold slack at the slow and fast corners at 64 MHz | every unit passes | 5 of 12 units pass (rsf_sm, rsf_crd_ctl, rsf_cal, rsf_crd_sched, rsf_csr). rsf_crd_dst and rsf_ing stop in global routing, rsf_rob and rsf_rsm miss setup, rsf_crd_msg and rsf_spr did not finish and rsf_crd_src was not run (table under Layout) | `make pnr` |
+| Layout of each unit with the stock OpenROAD flow: every net routed, no router DRC violation, setup, hold, recovery and removal slack at the slow and fast corners at 64 MHz | every unit passes | 5 of 12 units pass (rsf_sm, rsf_crd_ctl, rsf_cal, rsf_crd_sched, rsf_csr). rsf_crd_msg misses setup by 0.074 ns, rsf_crd_dst was still in detailed routing, rsf_ing stops in global routing, rsf_rob and rsf_rsm miss setup, rsf_spr did not finish and rsf_crd_src was not run. Only the first seven were run with recovery and removal checked (table under Layout) | `make pnr` |
 
 ## Known issues
 
@@ -153,20 +155,22 @@ there without failing it.
 - `make pnr` fails, because 5 of its 12 unit layouts pass (rsf_sm,
   rsf_crd_ctl, rsf_cal, rsf_crd_sched and rsf_csr, table under Layout).
   This is the first layout of the design unit by unit, and apart from the
-  rsf_crd_ctl move no RTL has been changed for it yet. rsf_crd_dst and
-  rsf_ing stop in global routing with congestion (GRT-0116), in the
-  incremental route after timing repair, although rsf_crd_dst's first route
-  had no overflow. rsf_crd_dst also keeps -1.80 ns at its `visit_blocked`
-  output. Its long paths start at the compute stage of the window table and
+  rsf_crd_ctl move no RTL has been changed for it yet. rsf_crd_msg misses
+  setup by 0.074 ns from `spr_plane_active[2]` to `parity_err`. rsf_ing
+  stops in global routing with congestion (GRT-0116), in the incremental
+  route after timing repair. rsf_crd_dst stopped there too in its earlier
+  run, and in the latest run it reached detailed routing with -2.18 ns
+  from `csr_sched_part[0]` to its `visit_blocked` output. Its long paths start at the compute stage of the window table and
   run through the grant rules (three compares, the deficit, a minimum tree
   and the grant size) and back into the window word in one cycle, and
   splitting that decision over two stages with a bypass is the mend.
   rsf_ing reads -1.81 ns at an input of the VOQ table macro after the clock
   tree, rsf_rob -0.02 ns at its `rob_chk` output and rsf_rsm -2.75 ns after
-  global routing. rsf_crd_msg (+0.02 ns) and rsf_spr (+0.03 ns setup,
-  +0.18 ns hold) met timing after global routing and were stopped in
-  detailed routing, and rsf_crd_src has not been laid out. Each unit was
-  run once, on a loaded machine, so these figures are one attempt each.
+  global routing. rsf_spr (+0.03 ns setup, +0.18 ns hold) met timing after
+  global routing and was stopped in detailed routing, and rsf_crd_src has
+  not been laid out. rsf_spr, rsf_rob, rsf_rsm and rsf_ing have not yet
+  been laid out with recovery and removal checked. Each unit was run once,
+  on a loaded machine, so these figures are one attempt each.
 - Recovery of the full rate after a plane or link loss misses its target,
   after two attempts. In this release's `.ci/run` `top_plane_kill` reads
   7,679 cycles and `top_sched_plane_loss` 4,799 against 4,096, while
@@ -642,15 +646,20 @@ flip-flops of the reset synchronizer, which are not laid out on their own.
 The SDC clocks every unit at 64 MHz with 0.25 ns of uncertainty and gives
 each of its ports a maximum delay of 30% and a minimum delay of 5% of the
 period, so a path from port to port has 40% of the period. The flow times
-the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. `scripts/pnr.sh`
+the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. In a unit laid
+out on its own, `rst_n` is the synchronized reset and has the same port
+delays as every other input, so the flow checks recovery and removal at
+every reset pin. The only false path is from `rst_n` to the two flip-flops
+of the reset synchronizer, which exist in rsf_top alone. `scripts/pnr.sh`
 runs three units at a time (`PNR_JOBS`, with `PNR_CORES` cores each) in
 `build/pnr/<unit>`, and `PNR_UNITS` picks fewer units. After the final
 report of a unit the flow sources `syn/pnr_report.tcl`, which writes the
-worst setup and hold slack of each corner from the extracted parasitics and
-the number of unrouted nets. `scripts/pnr_check.py` then writes
-`build/pnr/summary.rpt` with one row per unit and fails the target when a
-unit's flow stopped, a net is unrouted, the router left a DRC violation or a
-slack is negative. Last, `make pnr` runs `make gls` on the netlist of
+worst setup, hold, recovery and removal slack of each corner from the
+extracted parasitics, the number of reset pins the recovery and removal
+figures cover and the number of unrouted nets. `scripts/pnr_check.py` then
+writes `build/pnr/summary.rpt` with one row per unit and fails the target
+when a unit's flow stopped, a net is unrouted, the router left a DRC
+violation, a figure is missing or a slack is negative. Last, `make pnr` runs `make gls` on the netlist of
 `make synth`.
 
 Two settings differ from the flow's defaults. The SDC names its period
@@ -659,37 +668,53 @@ target. `syn/pnr_repair.tcl` raises the buffer cap of the flow's timing
 repair from 20% to 45% of the cells, because hold repair in rsf_spr reached
 the default cap and stopped the flow.
 
-A full `make pnr` takes many hours, and this release's figures come from
-runs of single units with `PNR_UNITS`, two at a time or more on a loaded
-machine, on the RTL before the rsf_crd_ctl move (which changed no logic),
-and rsf_crd_ctl after it. For a unit whose flow had not ended, the table
-gives the last stage it reached.
+A full `make pnr` takes many hours. This release's figures come from one
+run of seven units with this SDC, each laid out once, four at a time
+(`PNR_JOBS=4 PNR_CORES=2`) on a machine shared with other jobs. The units
+were rsf_sm, rsf_crd_ctl, rsf_cal, rsf_crd_sched, rsf_crd_msg, rsf_csr and
+rsf_crd_dst. rsf_spr, rsf_rob, rsf_rsm, rsf_ing and rsf_crd_src were not
+run again, and their rows are from the earlier runs of single units with
+the old SDC, which set every path from `rst_n` false and so checked no
+recovery or removal. The first six units of this run had finished with
+their sign-off reports written when these figures were taken, and
+rsf_crd_dst was still in detailed routing. `make synth` and `make gls` were
+not run for this release.
 
-| Unit | Cells after clock tree | Stage reached | Worst setup (ns) | Worst hold (ns) | Router DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- |
-| rsf_sm | 779 | finished | +5.703 slow, +5.873 fast | +0.260 slow, +0.177 fast | 0 | pass |
-| rsf_crd_ctl | 333 | finished | +4.224 slow, +5.294 fast | +0.578 slow, +0.186 fast | 0 | pass |
-| rsf_cal | 5,005 | finished | +0.428 slow, +6.817 fast | +0.267 slow, +0.168 fast | 0 | pass |
-| rsf_crd_sched | 7,682 | finished | +1.720 slow, +4.306 fast | +0.336 slow, +0.167 fast | 0 | pass |
-| rsf_csr | 20,656 | finished | +2.746 slow, +7.544 fast | +0.291 slow, +0.170 fast | 0 | pass |
-| rsf_crd_msg | 17,305 | detailed routing, stopped | +0.021 after global routing | +0.195 | - | not finished |
-| rsf_spr | 80,266 | detailed routing, stopped | +0.026 after global routing | +0.179 | - | not finished |
-| rsf_rsm | 47,780 | detailed routing, stopped | -2.748 after global routing | +0.210 | - | fails setup |
-| rsf_rob | 67,756 | global routing after 30 overflow iterations, stopped | -0.021 at `rob_chk` after the clock tree | +0.200 | - | fails setup |
-| rsf_ing | 62,143 | stopped in global routing with congestion (GRT-0116) | -1.807 at the VOQ table macro after the clock tree | +0.200 | - | fails |
-| rsf_crd_dst | 81,332 | stopped in global routing with congestion (GRT-0116) | -1.804 at `visit_blocked` after global routing | +0.182 | - | fails |
-| rsf_crd_src | - | not run | - | - | - | not run |
+Slack is in ns and reads slow corner first, then fast. Wall time is from
+the start to the end of one unit's flow.
+
+| Unit | Cells after clock tree | Stage reached | Worst setup | Worst hold | Worst recovery | Worst removal | Reset pins | Router DRC | Unrouted | Wall time | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rsf_sm | 778 | finished | +5.697, +5.871 | +0.262, +0.178 | +9.171, +10.110 | +0.536, +0.519 | 81 | 0 | 0 | 3 min | pass |
+| rsf_crd_ctl | 332 | finished | +4.316, +5.334 | +0.562, +0.206 | +9.687, +10.312 | +0.690, +0.579 | 27 | 0 | 0 | 2 min | pass |
+| rsf_cal | 5,029 | finished | +0.522, +6.860 | +0.277, +0.158 | +8.092, +9.706 | +0.676, +0.543 | 449 | 0 | 0 | 17 min | pass |
+| rsf_crd_sched | 7,724 | finished | +1.522, +4.236 | +0.354, +0.161 | +7.332, +9.410 | +0.604, +0.520 | 1,083 | 0 | 0 | 21 min | pass |
+| rsf_crd_msg | 18,004 | finished | -0.074, +3.567 | +0.361, +0.158 | +6.720, +9.190 | +1.369, +0.805 | 2,135 | 0 | 0 | 41 min | fails setup |
+| rsf_csr | 20,658 | finished | +2.313, +7.393 | +0.300, +0.163 | +7.108, +9.360 | +0.969, +0.628 | 1,918 | 0 | 0 | 76 min | pass |
+| rsf_crd_dst | 80,661 | detailed routing, still running | -2.176 after global routing | +0.167 after global routing | +4.82 after global routing | +0.45 after global routing | - | - | - | running | not finished |
+| rsf_spr | 80,266 | detailed routing, stopped | +0.026 after global routing | +0.179 | not checked | not checked | - | - | - | - | not finished |
+| rsf_rsm | 47,780 | detailed routing, stopped | -2.748 after global routing | +0.210 | not checked | not checked | - | - | - | - | fails setup |
+| rsf_rob | 67,756 | global routing after 30 overflow iterations, stopped | -0.021 at `rob_chk` after the clock tree | +0.200 | not checked | not checked | - | - | - | - | fails setup |
+| rsf_ing | 62,143 | stopped in global routing with congestion (GRT-0116) | -1.807 at the VOQ table macro after the clock tree | +0.200 | not checked | not checked | - | - | - | - | fails |
+| rsf_crd_src | - | not run | - | - | - | - | - | - | - | - | not run |
+
+rsf_crd_msg misses setup at the slow corner by 0.074 ns on a path from
+port to port, from the input `spr_plane_active[2]` to the output
+`parity_err`. Every other check of that unit passes. rsf_crd_dst now gets
+through global routing, where its earlier run stopped with congestion. Its
+worst path after global routing is again from port to port, from
+`csr_sched_part[0]` to `visit_blocked`. Its detailed routing had 36,984
+violations at 70% of the second optimization pass when these figures were
+taken. The figures of a unit that had not finished are the flow's own
+after the stage named, with estimated wires, over both corners.
 
 `make synth` reads far worse than the layout flow on the same unit (for
-example rsf_crd_msg -6.6 ns against +0.09 ns after the clock tree),
-because it maps with no gate sizing and times after `repair_design`
-only. Its figures show where the long paths are, not whether a unit
-closes.
-
-Units that had not finished were stopped when these figures were taken.
-Their slack is the flow's own after the stage named, with estimated wires,
-over both corners. rsf_spr's figures are from a second run from the clock
-tree on, with the raised buffer cap, because its first run stopped there.
+example rsf_crd_msg -6.6 ns against +0.09 ns after the clock tree in an
+earlier run), because it maps with no gate sizing and times after
+`repair_design` only. Its figures show where the long paths are, not
+whether a unit closes. rsf_spr's figures are from a second run from the
+clock tree on, with the raised buffer cap, because its first run stopped
+there.
 
 ### Gate-level reset run
 
