@@ -703,8 +703,8 @@ port to port, from the input `spr_plane_active[2]` to the output
 `parity_err`. Every other check of that unit passes. rsf_crd_dst now gets
 through global routing, where its earlier run stopped with congestion. Its
 worst path after global routing is again from port to port, from
-`csr_sched_part[0]` to `visit_blocked`. Its detailed routing had 36,984
-violations at 70% of the second optimization pass when these figures were
+`csr_sched_part[0]` to `visit_blocked`. Its detailed routing had 36,193
+violations at 90% of the second optimization pass when these figures were
 taken. The figures of a unit that had not finished are the flow's own
 after the stage named, with estimated wires, over both corners.
 
