@@ -109,6 +109,10 @@ class rsf_ref_model;
   bit quiet[RSF_NUM_EP];
   bit announced[RSF_NUM_EP][RSF_NUM_EP];
 
+  // An endpoint sends no normal control cell in its quiet period, so an announcement that follows
+  // one goes to a peer enabled after the quiet period and says nothing about its end
+  bit normal_sent[RSF_NUM_EP];
+
   // The model judges control cells in arrival order, lower plane first within a cycle. The design
   // may take close cells of one peer in another order, so every cell judged since the receiver's
   // last reset is kept for the stale range at the end. The receiver's quiet period ends after the
@@ -447,6 +451,7 @@ class rsf_ref_model;
     sched_reset(ep);
     was_reset[ep] = 1;
     quiet[ep] = 1;
+    normal_sent[ep] = 0;
     for (int src = 0; src < RSF_NUM_EP; src++)
     for (int c = 0; c < RSF_NUM_CLASSES; c++) gap_packets[rsf_flow(src, ep, c)].delete();
     window_maybe[ep] = 0;
@@ -572,7 +577,7 @@ class rsf_ref_model;
   // An announcement leaving ep bounds its quiet end from below. One sent after the model saw the
   // quiet period end is a design fault that the range does not hide.
   function void announcement_sent(int ep, longint start);
-    if (quiet[ep] && start - CTL_ORDER_WINDOW > quiet_from[ep])
+    if (quiet[ep] && !normal_sent[ep] && start - CTL_ORDER_WINDOW > quiet_from[ep])
       quiet_from[ep] = start - CTL_ORDER_WINDOW;
   endfunction
 

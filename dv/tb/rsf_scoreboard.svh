@@ -221,6 +221,8 @@ class rsf_scoreboard;
     if (!link_check(plane, ep, item, now)) return 1;
     if (h.kind == RSF_KIND_CTRL && item.payload[RSF_CTL_RESTART])
       model.announcement_sent(ep, now - (RSF_CELL_BEATS - 1));
+    else if (h.kind == RSF_KIND_CTRL && !item.payload[RSF_CTL_CLOSE])
+      model.normal_sent[ep] = 1;
     trace("in", plane, item, now);
     return model.match_fault(plane, ep, rsf_decode_hdr(item.hdr), item.payload, now);
   endfunction

@@ -21,6 +21,8 @@ int request_epoch[RSF_NUM_EP][RSF_NUM_CLASSES];
 int request_next[RSF_NUM_EP][RSF_NUM_CLASSES];
 int own_epoch[RSF_NUM_EP][RSF_NUM_CLASSES];
 bit own_synced[RSF_NUM_EP][RSF_NUM_CLASSES];
+longint restart_heard[RSF_NUM_EP];
+bit last_restart[RSF_NUM_EP];
 longint stand_in_cells;
 
 // Receive pins of SOURCE
@@ -99,6 +101,22 @@ endtask
 
 // Requests of SOURCE to a stand-in, and grants and resync demands for the stand-in's own flows
 function automatic void follow_lanes(int peer, bit [RSF_CELL_BITS-1:0] payload);
+  // SOURCE came up while the stand-ins were beyond its count, so its first cells to a stand-in
+  // are announcements. The stand-in takes each as a restart, as an endpoint with the default QUIET
+  // would, and drops SOURCE's normal cells for nine ticks after the first.
+  if (payload[RSF_CTL_RESTART]) begin
+    for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
+      request_seen[peer][c] = 0;
+      own_epoch[peer][c]  = (own_epoch[peer][c] + 1) % (1 << RSF_EPOCH_W);
+      own_synced[peer][c] = 0;
+    end
+    if (!last_restart[peer]) restart_heard[peer] = tb_top.h.cycle;
+    last_restart[peer] = 1;
+    return;
+  end
+  if (last_restart[peer] && tb_top.h.cycle - restart_heard[peer] < 9 * (RSF_DEF_QUIET / 16)) return;
+  last_restart[peer] = 0;
+
   for (int c = 0; c < RSF_NUM_CLASSES; c++) begin
     rsf_ctl_lane_t lane = rsf_decode_lane(payload, c);
     if (lane.req_valid) begin
