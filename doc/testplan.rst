@@ -459,6 +459,15 @@ came in between.
    * - The same at the top level under traffic. Every packet offered after
        the enable arrives, and the host port drains.
      - ``top_ing_disable_mid_packet``
+   * - ``CTRL.ENABLE`` of one endpoint is cleared 42 times under full load in
+       every class both ways and set again after 7 to 44 cycles (every value
+       once), after a few gaps of 45 to 80 cycles and after one of several
+       hundred, at a random phase. A second endpoint is disabled once for 9
+       cycles. No queue inside the design overflows, the ports move again
+       after each quiet period, only the started and charged packets are
+       lost, and each disable's ``ING_FLUSH`` step lies between the number
+       of packets it dropped and their cells.
+     - ``top_enable_gap``
    * - rsf_ing with the source pipeline of rsf_crd. A go is asked for in the
        cycle after the first flush step of a lost peer's 6-cell head, and
        after the flush step of a single-cell head while ``EP_COUNT`` drops

@@ -80,6 +80,7 @@ module tb_top;
   tb_top_tv_period u_top_tv_period ();
   tb_top_peer_en_hold u_top_peer_en_hold ();
   tb_top_peer_en_far u_top_peer_en_far ();
+  tb_top_enable_gap u_top_enable_gap ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -159,6 +160,7 @@ module tb_top;
     known |= (chosen == "top_tv_period");
     known |= (chosen == "top_peer_en_hold");
     known |= (chosen == "top_peer_en_far");
+    known |= (chosen == "top_enable_gap");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
