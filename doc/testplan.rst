@@ -302,6 +302,24 @@ came in between.
        within 40,000 cycles and before the next round, as is every packet
        between other endpoints, and ``ROB_UNSYNCED`` stays at zero.
      - ``top_peer_en_far``
+   * - Endpoint 0 (``REFRESH`` 813, its peers 1,000, 1,100 and 926) lowers
+       its ``EP_COUNT`` to 2 under traffic of 64 to 1,024 bytes in every
+       class, so endpoints 2 and 3 are no longer served. In phase A it is
+       reset once they have surely counted it lost, programmed again with
+       ``EP_COUNT`` 2 and enabled, and 1,500 cycles after ``STATUS.QUIET``
+       clears the count goes back to 4. Phase B resets it 300 cycles after
+       the count drops, before any peer can count it lost, and phase C
+       restarts it by clearing ``CTRL.ENABLE`` for 200 cycles. We take a
+       control cell as accepted at a peer once more of the cells from
+       endpoint 0 have been judged there than its ``CTL_STALE`` grew by.
+       Each peer accepts one within two of its own ``REFRESH`` periods of
+       the count taking effect, and every packet endpoint 0 is given for it
+       after that is delivered in order within 40,000 cycles. ``CTL_STALE``
+       at the peer grows by at most the cells of endpoint 0 that reach it
+       between the count taking effect and 9/16 of ``QUIET`` after the
+       accepted cell. Packets to and from endpoint 0 during a phase may be
+       lost, and every later one is delivered.
+     - ``top_reset_ep_count``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16

@@ -81,6 +81,7 @@ module tb_top;
   tb_top_peer_en_hold u_top_peer_en_hold ();
   tb_top_peer_en_far u_top_peer_en_far ();
   tb_top_enable_gap u_top_enable_gap ();
+  tb_top_reset_ep_count u_top_reset_ep_count ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -161,6 +162,7 @@ module tb_top;
     known |= (chosen == "top_peer_en_hold");
     known |= (chosen == "top_peer_en_far");
     known |= (chosen == "top_enable_gap");
+    known |= (chosen == "top_reset_ep_count");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule
