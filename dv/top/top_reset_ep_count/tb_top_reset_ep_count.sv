@@ -145,7 +145,8 @@ module tb_top_reset_ep_count;
                                   phase, peer, accepted - since, 2 * REFRESH_AT[peer]));
   endtask
 
-  // Every packet the source is given for the peer after serving it again arrives
+  // Every packet the source is given for the peer after serving it again arrives. Packets given
+  // while we wait are left to the next wait and to the final drain.
   task automatic wait_delivered(string phase, int peer, longint since);
     longint start = tb_top.h.cycle;
     longint first_out = -1;
@@ -157,7 +158,8 @@ module tb_top_reset_ep_count;
       waiting = 0;
       count = 0;
       foreach (given[i])
-      if (given[i].src == SOURCE && given[i].dst == peer && given[i].accept_time > since) begin
+      if (given[i].src == SOURCE && given[i].dst == peer && given[i].accept_time > since &&
+          given[i].accept_time <= start) begin
         count++;
         if (given[i].deliver_time == 0) waiting++;
         else begin
