@@ -320,6 +320,23 @@ came in between.
        accepted cell. Packets to and from endpoint 0 during a phase may be
        lost, and every later one is delivered.
      - ``top_reset_ep_count``
+   * - Four endpoints on four planes of 20 to 200 cycles, ``REFRESH`` 983 at
+       endpoint 0 and the other two, 1,109 at endpoint 1, and packets of 64
+       to 1,024 bytes in all four classes to every peer. Endpoint 0 clears its
+       ``PEER_EN`` bit for endpoint 1 and restarts in three phases while the
+       bit is clear: a reset once endpoint 1 has surely counted it lost (six
+       ticks of 1,046 cycles after the last control cell, plus 600), a reset
+       200 cycles after the clear so that the bit is set again before five
+       ticks, and a restart by ``CTRL.ENABLE``. The bit is set again 1,500
+       cycles (200 in the second phase) after ``STATUS.QUIET`` falls. A
+       control cell counts as accepted once more of endpoint 0's cells have
+       surely been judged at endpoint 1 than its ``CTL_STALE`` has grown.
+       Endpoint 1 must accept one within two of its refresh periods of the
+       set, and every packet given for it from the set until 2,000 cycles
+       after it accepts is delivered in order. ``CTL_STALE`` at endpoint 1 stays within
+       the range that every judging order and hold-off end allow over all
+       the control cells it received.
+     - ``top_reset_peer_off``
    * - Two sources keep 200 cells queued in both GC classes toward one
        destination with ``QUANTUM`` 16 and 4, ``DRAIN_RATE`` 32 to 64 and
        planes of 30 cycles. Over 60,000 cycles the class with quantum 16

@@ -82,6 +82,7 @@ module tb_top;
   tb_top_peer_en_far u_top_peer_en_far ();
   tb_top_enable_gap u_top_enable_gap ();
   tb_top_reset_ep_count u_top_reset_ep_count ();
+  tb_top_reset_peer_off u_top_reset_peer_off ();
 
   // An unknown test name would otherwise idle until the watchdog
   initial begin
@@ -163,6 +164,7 @@ module tb_top;
     known |= (chosen == "top_peer_en_far");
     known |= (chosen == "top_enable_gap");
     known |= (chosen == "top_reset_ep_count");
+    known |= (chosen == "top_reset_peer_off");
     if (!known) $fatal(1, "unknown test %s", chosen);
   end
 endmodule

@@ -74,6 +74,7 @@ dv/top/top_tv_period/tb_top_tv_period.sv
 dv/top/top_peer_en_far/tb_top_peer_en_far.sv
 dv/top/top_enable_gap/tb_top_enable_gap.sv
 dv/top/top_reset_ep_count/tb_top_reset_ep_count.sv
+dv/top/top_reset_peer_off/tb_top_reset_peer_off.sv
 dv/tb/rsf_tb_cover.sv
 dv/top/tb_top.sv
 dv/top/top_rob_loss_step_back/tb_top_rob_loss_step_back.sv
