@@ -541,6 +541,13 @@ came in between.
        back, resynchronizes every flow toward it and forgets its control
        sequence.
      - ``crd_lost_restart``
+   * - One peer with its ``PEER_EN`` bit clear and one at ``EP_COUNT`` while
+       the unit restarts, by reset and then by a disable. Neither gets a
+       control cell in the quiet period. Once both are enabled after it,
+       each gets two announcements with no valid lane, at least 32 cycles
+       apart, before any normal cell, and nothing more of the kind later.
+       The peers that heard the quiet period get no announcement after it.
+     - ``crd_late_announce``
    * - A peer's echo of the mask epoch without ``echo_valid`` opens no plane,
        even when it equals the unit's epoch, in a normal cell and in an
        announcement. The unit sends its echo without ``echo_valid`` to a peer
@@ -578,6 +585,13 @@ came in between.
        periods, and a window whose synced peer restarts syncs at once to a
        request that reuses the old epoch.
      - ``crd_free_scan``
+   * - Under full credit traffic from the peers, with a free from rsf_rob
+       in most cycles, the endpoint is disabled and enabled again after
+       gaps of 7 to 44 cycles and some longer ones (63, 64, 65, 100 and
+       300). No queue of the unit is pushed while full. After each quiet
+       period every window syncs again, the reserved cells fit the pool and
+       frees keep moving.
+     - ``crd_enable_gap``
 
 Resequencing
 ============

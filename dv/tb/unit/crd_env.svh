@@ -160,6 +160,7 @@ class crd_env;
   int seen_stale;
   int ann_in;
   int restart_evts;
+  int late_owed[RSF_NUM_EP];
   int last_accept[RSF_NUM_EP];
   bit lost_prev[RSF_NUM_EP];
   int rx_mask_seen[RSF_NUM_EP];
@@ -231,6 +232,7 @@ class crd_env;
       tx_seq[p] = 0;
       hold_peer[p] = 0;
       last_take[p] = -1000;
+      late_owed[p] = 0;
       last_unreached[p] = -1000;
       trk_valid[p] = 0;
       trk_seq[p] = 0;
@@ -602,6 +604,7 @@ class crd_env;
     for (int v = 0; v < RSF_NUM_VOQ; v++) ns_ring[v][cycle%64] = ns[v];
 
     // quiet period
+    if (enabled && cycle == enable_cycle) foreach (late_owed[p]) late_owed[p] = 2;
     if (enabled && cycle == enable_cycle + 2 && !quiet) fail("crd_quiet low right after enable");
     if (enabled && quiet_end < 0 && !quiet && cycle > enable_cycle + 1) begin
       quiet_end = cycle;
@@ -948,6 +951,14 @@ class crd_env;
       if (m.has_content()) fail($sformatf("announcement to peer %0d carries requests or grants", p));
       for (int pl = 0; pl < RSF_NUM_PLANES; pl++)
         if (vif.crd_ctl_plane_mask[pl]) last_ann[p][pl] = cycle;
+      late_owed[p] = 0;
+      return;
+    end
+
+    // A peer that missed the quiet period is owed two announcements later
+    if (m.restart && late_owed[p] > 0) begin
+      if (m.has_content()) fail($sformatf("late announcement to peer %0d carries requests or grants", p));
+      late_owed[p]--;
       return;
     end
     if (m.restart) fail($sformatf("announcement to peer %0d after the quiet period", p));
@@ -1310,6 +1321,38 @@ class crd_env;
       peers[p].quiet_until = cycle + quiet_len + rand_range(230, 400);
     end
   endtask
+
+  // Disable with no control cell offered, so none of the old life is taken
+  // after it. Every flow and window loses its sync, and the scan reaches
+  // window w about w cycles after the disable.
+  task disable_unit();
+    for (int n = 0; n < 1000 && vif.crd_ctl_valid; n++) run(1);
+    vif.csr_enable = 0;
+    enabled = 0;
+    for (int v = 0; v < RSF_NUM_VOQ; v++) begin
+      src_synced[v] = 0;
+      src_epoch[v] = -1;
+      src_old_epoch[v] = -1;
+      src_event[v] = cycle;
+    end
+    for (int w = 0; w < RSF_NUM_WIN; w++) begin
+      win_applied[w] = 0;
+      win_kept[w] = 0;
+      win_event[w] = cycle + w + 4;
+      exp_sync_seq[w].delete();
+      exp_sync_due[w].delete();
+      exp_echo_due[w] = -1;
+      exp_resync_due[w] = -1;
+      resync_ok_epoch[w] = -1;
+    end
+  endtask
+
+  function void enable_unit();
+    vif.csr_enable = 1;
+    enabled = 1;
+    enable_cycle = cycle + 1;
+    quiet_end = -1;
+  endfunction
 
   task run(int cycles);
     repeat (cycles) begin
