@@ -592,6 +592,11 @@ came in between.
        period every window syncs again, the reserved cells fit the pool and
        frees keep moving.
      - ``crd_enable_gap``
+   * - The same disables of 2 to 20 cycles with fifteen peers and every class
+       in GC mode, so that most windows wait in the GC active list when the
+       endpoint is disabled. The lists must not be pushed while full once the
+       quiet period ends.
+     - ``crd_enable_gap_lists``
 
 Resequencing
 ============
