@@ -235,9 +235,12 @@ module rsf_crd_sched (
   assign gc_ready = gc_hold ? turn_wait : !gc_empty;
   assign be_ready = !gc_hold && (be_hold ? turn_wait : !be_empty);
 
-  // Both lists are drained while the endpoint is disabled.
-  assign pop_gc = (pick_take && pick_gc && !gc_hold) || (clear && !gc_empty);
-  assign pop_be = (pick_take && !pick_gc && !be_hold) || (clear && !be_empty);
+  // Both lists are drained while the endpoint is disabled and quiet. A
+  // disable clears the in-list bits at once but pops one entry a cycle, and
+  // a short one would leave stale entries behind for the next life. The
+  // quiet period is longer than the 64 cycles a full drain takes.
+  assign pop_gc = (pick_take && pick_gc && !gc_hold) || (!active && !gc_empty);
+  assign pop_be = (pick_take && !pick_gc && !be_hold) || (!active && !be_empty);
 
   rsf_fifo #(
       .WIDTH(RSF_WIN_W),
