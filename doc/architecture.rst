@@ -1973,13 +1973,11 @@ s2, because the list write behind it does not fit in the compute cycle.
 After such a blocked GC visit one BE window is visited, so a stuck GC window
 cannot stop the BE tier.
 
-A disable clears every flag at once, and both FIFOs are then popped one
-entry a cycle for as long as the endpoint is disabled or quiet. They used to
-be popped only while it was disabled, so a disable of a few cycles left
-stale entries behind, and with the windows put in again after the quiet
-period a list could pass its 64 entries (``crd_enable_gap_lists``). The
-quiet period is far longer than the 64 cycles of a full drain, and nothing
-is put in before it ends.
+A disable clears every flag at once, while both FIFOs are popped one entry a
+cycle for as long as the endpoint is disabled or quiet, so a short disable
+leaves no stale entry for the next life to add to. The quiet period is far
+longer than the 64 cycles of a full drain, and nothing is put in before it
+ends.
 
 The grant decision is ``rsf_crd_grant``, with the rules of the interface
 specification. A visit makes either a completion grant or one extra grant of
