@@ -58,8 +58,8 @@ What is built and runs at the top level today:
   transmitter has waited 64 cycles for a link credit. A peer that only such
   planes reach waits without holding the control cells of the others.
 - The credit protocol for both roles on RAM tables, one pipeline per role:
-  absolute requests and grants, refresh, sync epochs, restart announcements,
-  peer loss, a resync of the flows toward a peer after it stops being
+  absolute requests and grants, refresh, sync epochs, restart announcements
+  (also to a peer that is enabled only after the quiet period), peer loss, a resync of the flows toward a peer after it stops being
   enabled, no go toward a destination whose `PEER_EN` bit is clear,
   completion and extra grants under the 64-cell window bound and the
   36-cell completion reserve, two-tier deficit round robin in which a
@@ -122,7 +122,7 @@ says. Not run on this release's RTL: `make synth`, `make gls`,
 | Gate-level reset run: control outputs known through reset, APB reads and one packet each way on the netlist | pass | pass on the netlist of `make synth` of this release's RTL before the rsf_crd_ctl move (outputs known and low through reset, `ID` and `CTRL` read, planes up after 320 cycles and one packet each way delivered after 236) | `make gls` |
 | Synthesized size before fanout repair (Yosys) | every unit at most 40,000 cells, block at most 150,000 cells and 20,000 flip-flops | 280,846 cells and 58,073 flip-flops. rsf_crd 112,248, rsf_spr 44,271, rsf_rob 41,993, rsf_ing 37,965, rsf_rsm 30,250, rsf_csr 10,448, rsf_cal 3,254, rsf_sm 412. rsf_crd, rsf_spr and rsf_rob are over the unit limit, and the block misses both block limits | `make synth` |
 | Worst setup slack at the slow corner, 64 MHz, after floorplan, rough placement and `repair_design` | 0 ns or better | -19.0 ns (368,097 cells after repair, total negative slack -29,092 ns), worst in rsf_rob. Per unit: rsf_rob -19.0, rsf_crd -13.9, rsf_ing -11.1, rsf_csr -9.9, rsf_rsm -6.8, rsf_sm -6.3, rsf_spr -4.0, rsf_cal +1.6 ns | `make synth` |
-| Layout of each unit with the stock OpenROAD flow: every net routed, no router DRC violation, setup, hold, recovery and removal slack at the slow and fast corners at 64 MHz | every unit passes | 5 of 12 units pass (rsf_sm, rsf_crd_ctl, rsf_cal, rsf_crd_sched, rsf_csr). rsf_crd_msg misses setup by 0.074 ns, rsf_crd_dst was still in detailed routing, rsf_ing stops in global routing, rsf_rob and rsf_rsm miss setup, rsf_spr did not finish and rsf_crd_src was not run. Only the first seven were run with recovery and removal checked (table under Layout) | `make pnr` |
+| Layout of each unit with the stock OpenROAD flow: every net routed, no router DRC violation, setup, hold, recovery and removal slack at the slow and fast corners at 64 MHz | every unit passes | 5 of 12 units pass (rsf_sm, rsf_crd_ctl, rsf_cal, rsf_crd_sched, rsf_csr). rsf_crd_msg misses setup by 0.074 ns, rsf_crd_dst was stopped in detailed routing, rsf_ing stops in global routing, rsf_rob and rsf_rsm miss setup, rsf_spr did not finish and rsf_crd_src was not run. Only the first seven were run with recovery and removal checked (table under Layout) | `make pnr` |
 
 ## Known issues
 
@@ -463,12 +463,41 @@ there without failing it.
   196 on a build of this RTL with an earlier version of that test. The
   likely mend is to let an append not hold the drop off, since an append
   touches neither the head nor its state. Not mended.
-- A source that restarts while a peer's `PEER_EN` bit is clear ends its
-  quiet period without announcing the restart to that peer. Once the bit
-  is set again, the peer judges our new control sequence against our
-  previous life's, and may drop our control cells as stale until our
-  sequence passes its newest. Found by reading the protocol model's quiet
-  period, not by a test.
+- A peer that is enabled only after our quiet period gets two late
+  restart announcements, and our normal cells that reach it inside its
+  hold-off after them are dropped there and counted in `CTL_STALE`, as
+  Restart announcements in `doc/interface.rst` states. The next refresh
+  repeats what they carried, so such a peer can resync up to one
+  `REFRESH` period later than after a restart that it heard in our quiet
+  period. A late pick also clears the peer's pending bit, so a request
+  that was queued for it waits for the next refresh tick. A peer that is
+  enabled, disabled and enabled again before both announcements have
+  left gets only the one that is left. `crd_late_announce` checks the
+  announcements at the unit level and passes.
+- The new top-level tests of a restart or disable do not pass yet, and
+  are listed in `dv/known_failures.list`. None of them was shown to fail
+  on the RTL before their mends, because their builds of that RTL did not
+  finish on the shared machine. `top_enable_gap` (disables of 7 to 44
+  cycles under full load) fired no checker in its one run of an earlier
+  form, but its `ING_FLUSH` steps exceeded the cells of the packets it
+  counts as started or charged, and it lost packet 18 of flow 0>1 c3
+  unmarked. The test takes only one packet a VOQ as charged, which may be
+  its own error, so this is not traced. `top_reset_ep_count` saw its peers
+  take a control cell from ep0 8,000 to 12,900 cycles after `EP_COUNT` grew
+  again in its reset phases, against two `REFRESH` periods. It infers
+  acceptance from `CTL_STALE`, which counts stale cells from every peer,
+  so part of that may come from the bench. `top_reset_peer_off` saw ep1
+  accept a cell 352 to 649 cycles after its `PEER_EN` bit was set again,
+  within its limit, but an earlier form failed on its own scoring, and the
+  final form has not completed a run. The unit tests `crd_enable_gap` and
+  `crd_late_announce` fail on the RTL before the mends and pass on this
+  one.
+- `crd_enable_gap_lists` disables rsf_crd for 2 to 20 cycles with every
+  class guaranteed. It first showed the grant scheduler's active list
+  pushed while full, which the drain through the quiet period mends. It
+  still reports requests without a sync on flows its model holds unsynced
+  from cycle 11,643, and windows that do not sync again after some of the
+  disables. Not traced to the RTL or to the bench, and listed.
 - A scheduled packet leaves in its calendar slots while its destination's
   `PEER_EN` bit is clear, as the specification now says. Read in the RTL,
   not tested.
@@ -676,8 +705,8 @@ rsf_crd_dst. rsf_spr, rsf_rob, rsf_rsm, rsf_ing and rsf_crd_src were not
 run again, and their rows are from the earlier runs of single units with
 the old SDC, which set every path from `rst_n` false and so checked no
 recovery or removal. The first six units of this run had finished with
-their sign-off reports written when these figures were taken, and
-rsf_crd_dst was still in detailed routing. `make synth` and `make gls` were
+their sign-off reports written, and rsf_crd_dst was stopped in detailed
+routing after 2 hours 22 minutes, to free the machine for `.ci/run`. `make synth` and `make gls` were
 not run for this release.
 
 Slack is in ns and reads slow corner first, then fast. Wall time is from
@@ -691,7 +720,7 @@ the start to the end of one unit's flow.
 | rsf_crd_sched | 7,724 | finished | +1.522, +4.236 | +0.354, +0.161 | +7.332, +9.410 | +0.604, +0.520 | 1,083 | 0 | 0 | 21 min | pass |
 | rsf_crd_msg | 18,004 | finished | -0.074, +3.567 | +0.361, +0.158 | +6.720, +9.190 | +1.369, +0.805 | 2,135 | 0 | 0 | 41 min | fails setup |
 | rsf_csr | 20,658 | finished | +2.313, +7.393 | +0.300, +0.163 | +7.108, +9.360 | +0.969, +0.628 | 1,918 | 0 | 0 | 76 min | pass |
-| rsf_crd_dst | 80,661 | detailed routing, still running | -2.176 after global routing | +0.167 after global routing | +4.82 after global routing | +0.45 after global routing | - | - | - | running | not finished |
+| rsf_crd_dst | 80,661 | detailed routing, stopped at its third optimization pass | -2.176 after global routing | +0.167 after global routing | +4.82 after global routing | +0.45 after global routing | - | 34,399 after the second pass | - | 142 min, stopped | not finished |
 | rsf_spr | 80,266 | detailed routing, stopped | +0.026 after global routing | +0.179 | not checked | not checked | - | - | - | - | not finished |
 | rsf_rsm | 47,780 | detailed routing, stopped | -2.748 after global routing | +0.210 | not checked | not checked | - | - | - | - | fails setup |
 | rsf_rob | 67,756 | global routing after 30 overflow iterations, stopped | -0.021 at `rob_chk` after the clock tree | +0.200 | not checked | not checked | - | - | - | - | fails setup |
@@ -700,12 +729,14 @@ the start to the end of one unit's flow.
 
 rsf_crd_msg misses setup at the slow corner by 0.074 ns on a path from
 port to port, from the input `spr_plane_active[2]` to the output
-`parity_err`. Every other check of that unit passes. rsf_crd_dst now gets
+`parity_err`. That path runs through the pick of the next control cell
+into the parity of the next value of its registers, and every other check
+of that unit passes. It was laid out once with this RTL, so the miss stands
+as one attempt. rsf_crd_dst now gets
 through global routing, where its earlier run stopped with congestion. Its
 worst path after global routing is again from port to port, from
-`csr_sched_part[0]` to `visit_blocked`. Its detailed routing had 36,193
-violations at 90% of the second optimization pass when these figures were
-taken. The figures of a unit that had not finished are the flow's own
+`csr_sched_part[0]` to `visit_blocked`. Its detailed routing still had
+34,399 violations after the second optimization pass when it was stopped. The figures of a unit that had not finished are the flow's own
 after the stage named, with estimated wires, over both corners.
 
 `make synth` reads far worse than the layout flow on the same unit (for
