@@ -419,10 +419,11 @@ there without failing it.
   `doc/register_audit.rst`. A flip there is not detected.
 - The plane links have two cells of buffer and two credits instead of four,
   sized to the link's credit round trip. `doc/interface.rst` gives the rule.
-- The send time, the close cell of a removed plane and the multi-unit grant
-  visits change the architecture, but they have not had the independent
-  design review that `doc/design_review.rst` records for earlier changes,
-  and the protocol model does not cover them.
+- The send time, the close cell of a removed plane, the multi-unit grant
+  visits and the late restart announcements change the architecture, but
+  they have not had the independent design review that
+  `doc/design_review.rst` records for earlier changes, and the protocol
+  model does not cover them.
 - The protocol model leaves out the grant scheduler's DRR, pacing and
   reserve, several windows and reassembly. It advances an idle unsynced
   flow's epoch on an announcement, which the RTL does not. It keeps no
