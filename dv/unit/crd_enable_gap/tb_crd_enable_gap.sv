@@ -2,72 +2,15 @@
 module tb_crd_enable_gap;
   import crd_tb_pkg::*;
 
+  localparam string TEST_NAME = "crd_enable_gap";
   localparam int COUNT = 4;
   localparam int SETTLE_RUN = 2500;
+  localparam bit [15:0] PEER_EN = 16'h000F;
+  localparam bit [7:0] CLASS_MODE = {RSF_MODE_BE, RSF_MODE_BE, RSF_MODE_GC, RSF_MODE_GC};
+  localparam int GAPS[17] = '{7, 9, 12, 16, 20, 24, 28, 31, 33, 36, 40, 44, 63, 64, 65, 100, 300};
 
   `include "crd_bench.svh"
   `include "unit_end.svh"
-
-  crd_env env;
-  int gaps[$] = '{7, 9, 12, 16, 20, 24, 28, 31, 33, 36, 40, 44, 63, 64, 65, 100, 300};
-  int freed_mark;
-
-  // windows synced again, space within the pool and frees moving
-  task automatic check_accounting(int gap);
-    int waited = 0;
-    while (env.quiet_end < 0 && waited < 3 * env.quiet_len) begin
-      env.run(1);
-      waited++;
-    end
-    if (env.quiet_end < 0) $fatal(1, "quiet period never ended after a gap of %0d cycles", gap);
-    freed_mark = env.cells_freed;
-    env.run(SETTLE_RUN);
-    for (int w = 0; w < RSF_NUM_WIN; w++)
-      if (env.peer_enabled(w / RSF_NUM_CLASSES) && w / RSF_NUM_CLASSES != env.ep_id &&
-          env.class_is_credit(w % RSF_NUM_CLASSES) && !env.syn_obs[w])
-        env.fail($sformatf("gap %0d: window %0d not synced again", gap, w));
-    if (env.reserved_now() > env.credit_space())
-      env.fail($sformatf("gap %0d: windows reserve %0d cells of %0d", gap, env.reserved_now(),
-                         env.credit_space()));
-    if (env.cells_freed == freed_mark) env.fail($sformatf("gap %0d: no cell freed after the enable", gap));
-    $display("[%0d] gap %0d: %0d cells reserved, %0d freed since the quiet period", env.cycle, gap,
-             env.reserved_now(), env.cells_freed - freed_mark);
-  endtask
-
-  initial begin
-    env = new(bus, "crd_enable_gap");
-    env.ep_id = 0;
-    env.ep_count = COUNT;
-    env.peer_en = 16'h000F;
-    env.class_mode = {RSF_MODE_BE, RSF_MODE_BE, RSF_MODE_GC, RSF_MODE_GC};
-    env.refresh = 1024;
-    env.free_gap = 0;
-    env.quiet_drop = 1;
-    env.peer_ctl_min = 24;
-    env.peer_ctl_max = 60;
-    env.reset_and_enable(10);
-    for (int p = 0; p < RSF_NUM_EP; p++) begin
-      env.peers[p].pkt_pct = 100;
-      env.peers[p].max_len = 12;
-    end
-    env.run(env.quiet_len + SETTLE_RUN);
-
-    // idle cycles repeat a free, so rob offers one in most cycles
-    env.fill_idle = 1;
-    foreach (gaps[k]) begin
-      env.disable_unit();
-      env.run(gaps[k]);
-      env.enable_unit();
-      check_accounting(gaps[k]);
-    end
-
-    env.fill_idle = 0;
-    for (int p = 0; p < RSF_NUM_EP; p++) env.peers[p].pkt_pct = 0;
-    env.run(4000);
-    env.finish();
-    $finish;
-  end
-
-  initial watchdog(150000);
+  `include "crd_enable_gap.svh"
 
 endmodule
