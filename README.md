@@ -89,16 +89,20 @@ What is built and runs at the top level today:
 ## Results
 
 Every figure names the make target that measured it. Targets are those of
-the requirements. The test, coverage and mutant figures come from one
-`.ci/run` on a clean clone of the previous release, whose RTL differs from
-this one only in that rsf_crd's own logic has since moved into rsf_crd_ctl
-with no change of logic. The size and timing come from `make synth` and
-`make gls` on that RTL. The layout figures of seven units come from one
-run of `scripts/pnr.sh` on this release's RTL, and those of the other five
-from earlier runs of single units (see Layout). That run failed on tests
-that are now listed or mended, as the paragraph after the known issues
-says. Not run on this release's RTL: `make synth`, `make gls`,
-`make campaign` and `make faultsim`.
+the requirements. The figures of `make test`, `make coverage`,
+`make formal` and `make mutants` in this table, and the known issues that
+speak of the earlier `.ci/run`, come from one `.ci/run` on a clean clone
+of an earlier tree whose RTL is that of commit 5bcb159. Since that run, rsf_crd's own logic moved
+into rsf_crd_ctl with no change of logic, the fault injection sites were
+regenerated for it, and this release changed three units of rsf_crd: the
+free queue of the grant scheduler, the late restart announcements and
+the drain of the active lists. A new `.ci/run` on this release is given
+after the known issues, and no figure of the table was taken from it. The
+size and timing come from `make synth` and `make gls` on the earlier RTL.
+The layout figures of seven units come from one run of `scripts/pnr.sh` on
+this release's RTL, and those of the other five from earlier runs of
+single units (see Layout). Not run on this release's RTL: `make synth`,
+`make gls`, `make campaign` and `make faultsim`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -172,7 +176,7 @@ there without failing it.
   been laid out with recovery and removal checked. Each unit was run once,
   on a loaded machine, so these figures are one attempt each.
 - Recovery of the full rate after a plane or link loss misses its target,
-  after two attempts. In this release's `.ci/run` `top_plane_kill` reads
+  after two attempts. In the earlier `.ci/run` `top_plane_kill` reads
   7,679 cycles and `top_sched_plane_loss` 4,799 against 4,096, while
   `top_link_kill` reads 3,136 (`make test` seeds, single runs). On the
   previous release's build they read 2,623, 2,239 and 5,504. The RTL of the
@@ -475,24 +479,47 @@ there without failing it.
   enabled, disabled and enabled again before both announcements have
   left gets only the one that is left. `crd_late_announce` checks the
   announcements at the unit level and passes.
-- The new top-level tests of a restart or disable do not pass yet, and
-  are listed in `dv/known_failures.list`. None of them was shown to fail
-  on the RTL before their mends, because their builds of that RTL did not
-  finish on the shared machine. `top_enable_gap` (disables of 7 to 44
-  cycles under full load) fired no checker in its one run of an earlier
-  form, but its `ING_FLUSH` steps exceeded the cells of the packets it
-  counts as started or charged, and it lost packet 18 of flow 0>1 c3
-  unmarked. The test takes only one packet a VOQ as charged, which may be
-  its own error, so this is not traced. `top_reset_ep_count` saw its peers
-  take a control cell from ep0 8,000 to 12,900 cycles after `EP_COUNT` grew
-  again in its reset phases, against two `REFRESH` periods. It infers
-  acceptance from `CTL_STALE`, which counts stale cells from every peer,
-  so part of that may come from the bench. `top_reset_peer_off` saw ep1
-  accept a cell 352 to 649 cycles after its `PEER_EN` bit was set again,
-  within its limit, but an earlier form failed on its own scoring, and the
-  final form has not completed a run. The unit tests `crd_enable_gap` and
-  `crd_late_announce` fail on the RTL before the mends and pass on this
-  one.
+- The new top-level tests of a restart or disable fail, and are listed in
+  `dv/known_failures.list`. None of them was shown to fail on the RTL
+  before its mend, because those builds did not finish on the shared
+  machine. In this release's `.ci/run` (paragraph after the known issues):
+  - `top_reset_peer_off` passes its phase A (reset after ep1 counted ep0
+    lost): ep1 accepts a control cell 244 cycles after its `PEER_EN` bit
+    is set again, against 2,218, and all 26 packets given for it arrive.
+    In phase B (reset before ep1 counted ep0 lost) ep1 accepts a cell
+    after 298 cycles, but 6 of the 19 packets given for it are lost with
+    no fault. In phase C (restart by `CTRL.ENABLE`) the plane model sees
+    flow 0>3 c1 send sequence 1,075 where it expects 1,063, and packets of
+    flows 1>0 are lost. By reading we find one likely cause of phase B,
+    not traced: once the bit is set, ep0 accepts ep1's control cells at
+    once, while ep1 has not yet taken the late announcement, so a grant
+    of ep1's old window state that echoes the epoch of ep0's new flow can
+    start data that ep1 then drops when it takes the announcement. In
+    the quiet period this cannot happen, because every normal cell is
+    dropped there. Dropping the normal cells of a late peer until its
+    hold-off after our announcement has passed would close it, and that
+    is not built.
+  - `top_reset_ep_count` sees ep3 and ep2 accept a control cell from ep0
+    6,811 and 7,415 cycles after `EP_COUNT` grows again in phase A,
+    against two `REFRESH` periods (1,852 and 2,200), while the first
+    packets arrive 875 and 1,109 cycles after. The test infers acceptance
+    from `CTL_STALE`, which counts stale cells from every peer, so part of
+    that may come from the bench. Not traced.
+  - `top_enable_gap` (43 disables of 7 to 600 cycles under full load)
+    fires no checker and ends with one error: at disable 5, `ING_FLUSH`
+    grew by 18 cells while the one packet it counts as started held 1 to
+    11 unsent cells. The test takes one packet a VOQ as started or
+    charged, and the charge of the packet behind a head may make it two,
+    so this may be the test's rule. Not traced.
+  The unit tests `crd_enable_gap` and `crd_late_announce` fail on the RTL
+  before the mends and pass on this one.
+- `top_sched_exact_256` fails at its seed in this release's `.ci/run`
+  with every scheduled cell exact (1,360 cells, worst deviation 0) and
+  every packet delivered, because no scheduled cell was in flight at the
+  wrap of the stamp, the case the test sets out to judge. The RTL of the
+  scheduled class was not changed in this release, and like the other
+  top-level figures this one moves with the set of testbench modules.
+  Listed, and not traced.
 - `crd_enable_gap_lists` disables rsf_crd for 2 to 20 cycles with every
   class guaranteed. It first showed the grant scheduler's active list
   pushed while full, which the drain through the quiet period mends. It
@@ -510,7 +537,7 @@ there without failing it.
   which looks like the model's timing of the cap at the edge.
   `top_flush_ctl_burst` (seed 180) sees no cell from ep0 reach ep2 for
   2,052 cycles while packets wait, against its limit of 2,048.
-- `top_mask_slow_plane` passed at its seed in this release's `.ci/run`. On
+- `top_mask_slow_plane` passed at its seed in the earlier `.ci/run`. On
   the previous release's build it failed there because its
   last round (32-cell packets) finds no credit cell toward ep0 inside the
   slow plane at the removal boundary, so the round cannot judge a loss.
@@ -526,7 +553,7 @@ there without failing it.
   draws are the likely reason, not checked. The figures in this README all
   come from one build of the final tree.
 - Deliberate test bugs: 44 rows are in `dv/mutants/mutants.tsv`, and CI
-  runs all of them with `make mutants`. On this release `.ci/run` killed
+  runs all of them with `make mutants`. The earlier `.ci/run` killed
   43 and waived M030, with its reason in `dv/mutants/waivers.tsv`. A
   missing push of a window onto the grant scheduler's active list only
   reorders the first visits of the windows of one control cell by a cycle,
@@ -567,7 +594,7 @@ there without failing it.
   inside the limit that follows such a resync was answered with
   `gnt_resync` again, while the "Sync epochs" table records such a
   request. No correct source sends it, and no test keeps that case.
-- `.ci/run` took 59 minutes on a clean clone of this release, against the
+- The earlier `.ci/run` took 59 minutes, against the
   half hour that the requirements aim at once coverage, proofs and
   deliberate test bugs run (105 minutes on the previous release, when the
   top-level build of a deliberate test bug ran at two jobs). The test
@@ -590,8 +617,7 @@ there without failing it.
   RAM wrappers against the PDK's SRAM models and need `PDK_ROOT`, so they run
   in `make test-pdk`, outside CI.
 
-`.ci/run` ran once on a clean clone of this release's RTL, in 59 minutes,
-and failed. Lint and elab were clean, 6 of 6 proofs passed, and the whole
+The earlier `.ci/run` took 59 minutes and failed. Lint and elab were clean, 6 of 6 proofs passed, and the whole
 table of deliberate test bugs gave 43 killed and M030 waived. `make test`
 ran 169 tests: 160 passed (four of them listed as known failures), four
 listed ones failed, and five that were not listed failed, which also failed
@@ -603,12 +629,16 @@ then passed alone (2,000 of 2,000 flips). `top_plane_kill`,
 fail in the same way when the previous release's RTL is built with this
 testbench, and they are now listed. Coverage read 98.9% of lines (2,163
 of 2,188), 86.3% of branches (64,291 of 74,462) and 20 of 23 cover points.
-After that run, commits changed only this README, the test plan, the
-register audit, the injection sites and `dv/known_failures.list`, so
-`.ci/run` has not run on the final tree as committed. On this release's
-final RTL `make lint`, `make elab`, `make audit` (0 unexplained),
-`make inject-sites`, six crd unit tests, `top_fault_campaign` and 16
-top-level tests ran, all passing.
+`.ci/run` ran once on a clean clone of this release at commit 0989498,
+on the shared machine, with one layout beside it. Lint, elab and 6 of 6
+proofs were clean. `make test` ran 175 tests: 163 passed (four of them
+listed as known failures), 11 listed ones failed, and one that was not
+listed failed, `top_sched_exact_256` (known issues), which is now listed.
+After that run, commits changed this README,
+`dv/known_failures.list` and the two unit tests `crd_enable_gap` and
+`crd_enable_gap_lists`, whose shared body moved into
+`dv/tb/unit/crd_enable_gap.svh` and which were run again alone with the
+same results (pass and known failure).
 
 ## Running
 
