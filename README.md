@@ -516,10 +516,10 @@ there without failing it.
 - `top_sched_exact_256` fails at its seed in this release's `.ci/run`
   with every scheduled cell exact (1,360 cells, worst deviation 0) and
   every packet delivered, because no scheduled cell was in flight at the
-  wrap of the stamp, the case the test sets out to judge. The RTL of the
-  scheduled class was not changed in this release, and like the other
-  top-level figures this one moves with the set of testbench modules.
-  Listed, and not traced.
+  wrap of the stamp, the case the test sets out to judge. The RTL of
+  commit 54c5463, before this release's mends, fails the same way at that
+  seed when built with this testbench, so the miss follows the set of
+  testbench modules. Listed, and not traced.
 - `crd_enable_gap_lists` disables rsf_crd for 2 to 20 cycles with every
   class guaranteed. It first showed the grant scheduler's active list
   pushed while full, which the drain through the quiet period mends. It
@@ -634,7 +634,9 @@ on the shared machine, with one layout beside it. Lint, elab and 6 of 6
 proofs were clean. `make test` ran 175 tests: 163 passed (four of them
 listed as known failures), 11 listed ones failed, and one that was not
 listed failed, `top_sched_exact_256` (known issues), which is now listed.
-After that run, commits changed this README,
+`make coverage` read 98.9% of lines (2,173 of 2,198), 85.5% of branches
+(69,923 of 81,791) and 20 of 23 cover points, and it failed because the
+unlisted `top_sched_exact_256` wrote no coverage data. After that run, commits changed this README,
 `dv/known_failures.list` and the two unit tests `crd_enable_gap` and
 `crd_enable_gap_lists`, whose shared body moved into
 `dv/tb/unit/crd_enable_gap.svh` and which were run again alone with the
@@ -736,7 +738,9 @@ rsf_crd_dst. rsf_spr, rsf_rob, rsf_rsm, rsf_ing and rsf_crd_src were not
 run again, and their rows are from the earlier runs of single units with
 the old SDC, which set every path from `rst_n` false and so checked no
 recovery or removal. The first six units of this run had finished with
-their sign-off reports written, and rsf_crd_dst was stopped in detailed
+their sign-off reports written. rsf_crd_sched was laid out once more, alone,
+on the final RTL with the drain of its active lists, and its row gives that
+run. rsf_crd_dst was stopped in detailed
 routing after 2 hours 22 minutes, to free the machine for `.ci/run`. `make synth` and `make gls` were
 not run for this release.
 
@@ -748,7 +752,7 @@ the start to the end of one unit's flow.
 | rsf_sm | 778 | finished | +5.697, +5.871 | +0.262, +0.178 | +9.171, +10.110 | +0.536, +0.519 | 81 | 0 | 0 | 3 min | pass |
 | rsf_crd_ctl | 332 | finished | +4.316, +5.334 | +0.562, +0.206 | +9.687, +10.312 | +0.690, +0.579 | 27 | 0 | 0 | 2 min | pass |
 | rsf_cal | 5,029 | finished | +0.522, +6.860 | +0.277, +0.158 | +8.092, +9.706 | +0.676, +0.543 | 449 | 0 | 0 | 17 min | pass |
-| rsf_crd_sched | 7,724 | finished | +1.522, +4.236 | +0.354, +0.161 | +7.332, +9.410 | +0.604, +0.520 | 1,083 | 0 | 0 | 21 min | pass |
+| rsf_crd_sched | 7,750 | finished | +1.516, +4.239 | +0.343, +0.173 | +7.288, +9.399 | +0.549, +0.491 | 1,083 | 0 | 0 | 43 min | pass |
 | rsf_crd_msg | 18,004 | finished | -0.074, +3.567 | +0.361, +0.158 | +6.720, +9.190 | +1.369, +0.805 | 2,135 | 0 | 0 | 41 min | fails setup |
 | rsf_csr | 20,658 | finished | +2.313, +7.393 | +0.300, +0.163 | +7.108, +9.360 | +0.969, +0.628 | 1,918 | 0 | 0 | 76 min | pass |
 | rsf_crd_dst | 80,661 | detailed routing, stopped at its third optimization pass | -2.176 after global routing | +0.167 after global routing | +4.82 after global routing | +0.45 after global routing | - | 34,399 after the second pass | - | 142 min, stopped | not finished |
