@@ -636,7 +636,10 @@ listed as known failures), 11 listed ones failed, and one that was not
 listed failed, `top_sched_exact_256` (known issues), which is now listed.
 `make coverage` read 98.9% of lines (2,173 of 2,198), 85.5% of branches
 (69,923 of 81,791) and 20 of 23 cover points, and it failed because the
-unlisted `top_sched_exact_256` wrote no coverage data. After that run, commits changed this README,
+unlisted `top_sched_exact_256` wrote no coverage data. `make mutants`
+killed 43 of the 44 deliberate test bugs and waived M030. The run took
+about 50 minutes and failed on `make test` and `make coverage`, both only
+for that test. After that run, commits changed this README,
 `dv/known_failures.list` and the two unit tests `crd_enable_gap` and
 `crd_enable_gap_lists`, whose shared body moved into
 `dv/tb/unit/crd_enable_gap.svh` and which were run again alone with the
